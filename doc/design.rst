@@ -1,0 +1,221 @@
+Tundra-CE design
+================
+
+This page describes how the block is built: its units, what passes between
+them, the memories and the timing rules that the units rely on. What is seen
+at the ports, and the arithmetic, are in "Tundra-CE interface specification"
+(interface.rst). The unit ports are fixed in the RTL, and the shared types
+are in ``tce_pkg``.
+
+Units
+-----
+
+.. code-block:: text
+
+   s_axis --> tce_ingest --raw words--> tce_mem: raw planes (bank)
+                   ^                          |
+                   +---- LS port <------------+
+                   |
+   tce_refill <----+ H_LS, known flags
+     | feed, 8 samples per cycle, natural order
+     v
+   tce_xform --8 samples per cycle, block exponent--> tce_mem: slot, or estimate
+     |
+     +--> tce_tapdet (statistics, scan, decision, noise)
+   tce_seq: jobs, slots, iterations, bank moves     tce_out <-- estimate --> m_axis
+   tce_csr: APB, shadow and active sets, per-bank copies, counters, interrupts
+
+``tce_top`` instantiates the units and holds no logic beyond the routing of
+the engine output and the selection of the PROCESS bank's configuration.
+
+Memories
+--------
+
+Every array over 4,096 bits is an ASAP7 macro behind ``tce_ram_sp`` (one
+port) or ``tce_rf_2p`` (one read and one write port). Both return read data
+one cycle after the read, and the units register it once more before use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Macros
+     - Word
+     - Address
+   * - raw planes
+     - 4 per bank, fakeram7_256x256, one per symbol
+     - eight tones of one antenna as ``raw_word_t`` (216 bits)
+     - antenna * 64 + tone / 8
+   * - estimate
+     - 4 per bank, fakeram7_256x256, macro m holds links with l mod 4 = m
+     - eight tones of one link as ``word_t``
+     - (link / 4) * 64 + tone / 8
+   * - work slots
+     - 8, fakeram7_64x256
+     - eight samples of one link as ``word_t``
+     - tone / 8 or tap / 8
+   * - excision state
+     - 1, fakeregfile_128x64
+     - 64 tones of one link, bit set when excised
+     - link * 8 + tone / 64
+   * - engine buffers
+     - fakeregfile macros inside ``tce_xform``
+     - per design
+     - per design
+
+Per-bank records are flops. ``tce_csr`` keeps each bank's configuration,
+tone map and training table, ``tce_ingest`` each bank's ``ingest_meta_t`` and
+``tce_seq`` each bank's link results and antenna noise variances.
+
+Bank control
+------------
+
+``tce_mem`` holds the bank states and the sequence numbers. Each transition
+is a one-cycle pulse from its owner and takes effect at the next edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pulse
+     - From
+     - Transition
+   * - ``claim``
+     - ingest
+     - FREE to INGEST (also INGEST to INGEST for a truncating start), new
+       sequence number
+   * - ``abort``
+     - ingest
+     - INGEST to FREE, ignored when a claim of the same bank meets it
+   * - ``queue``
+     - ingest
+     - INGEST to QUEUED, after the last raw word and the record are written
+   * - ``process_start``
+     - seq
+     - the oldest QUEUED bank to PROCESS
+   * - ``process_done``
+     - seq
+     - PROCESS to READY, after every result is stored
+   * - ``drain_start``
+     - out
+     - the oldest READY bank to DRAIN
+   * - ``release``
+     - out
+     - DRAIN to FREE, driven by the TLAST handshake itself
+
+Start of packet
+~~~~~~~~~~~~~~~
+
+Ingest registers each beat. A start of packet accepted at edge s is decided in
+the following cycle, from ``i_active_cfg`` and the bank states after edge s,
+and ``claim`` (which is also csr's ``commit``) is high in that cycle. At edge
+s + 1 the bank becomes INGEST and csr copies the active set into it. The
+bank's configuration is therefore on ``o_bank_cfg`` from edge s + 1 on. An
+apply that completes at edge s or earlier is in the copy, and one at edge s +
+1 is not, as the specification requires. A release by the TLAST handshake at
+edge s is seen, since it takes effect at edge s.
+
+Least-squares port
+~~~~~~~~~~~~~~~~~~
+
+A request names an antenna, a stream and a group of eight tones. Ingest reads
+that antenna's word from all four raw planes of the PROCESS bank, despreads
+with the bank's coefficients and returns ``V`` for the eight tones and their
+known flags (used, and erased in no symbol) exactly ``LS_LATENCY`` cycles
+after the request. Requests can come every cycle.
+
+Engine
+------
+
+``tce_xform`` takes a block of N/8 words on consecutive cycles with the tag on
+the first, and returns it in natural order starting at ``tag.start_word`` and
+wrapping, on N/8 consecutive cycles, with ``o_word`` naming each word and the
+block exponent on ``o_exp``. Blocks may follow each other with no gap, in any
+mix of directions, and may also have gaps between them. The first output
+word leaves at most 2 * N/8 + 32 cycles after the first input word, and never
+before the last input word has entered. ``i_n_log`` changes only while
+``o_idle`` is high.
+
+The top routes each output word by its tag: inverse blocks and non-final
+forward blocks go to the slot ``tag.slot`` at ``o_word``, and final forward
+blocks go to the estimate of ``tag.link``. Inverse blocks also go to
+``tce_tapdet``.
+
+Jobs
+----
+
+``tce_seq`` keeps a record per link (iteration, slot, K, last known tone, L,
+flags, exponents, sigma2, excised count) and drives ``tce_refill`` with jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Channel
+     - Reads
+     - Produces
+   * - ``JOB_EXCISE``
+     - LS
+     - LS port, slot (port 2), excision state
+     - updated excision state, and an ``excise_result_t``
+   * - ``JOB_IFFT``
+     - LS
+     - LS port, slot (port 0) in refill mode, excision state
+     - an inverse block to the engine with ``start_word`` = CP/8
+   * - ``JOB_FFT``
+     - FFT
+     - slot (port 1)
+     - a forward block of the windowed taps
+
+A job is accepted by the valid and ready handshake of its channel. Refill
+sends blocks to the engine in the order their jobs were accepted and never
+overlaps two blocks. It should prefetch, so that a block can follow the
+previous one with no gap. An excision pass can run while a forward feed
+runs, because they share neither the LS port nor a slot.
+
+The excision state of a link is read only after its first excision pass of
+the packet has written it. The first pass treats the state as all clear, so
+the register file needs no clearing between packets.
+
+Link loop
+~~~~~~~~~
+
+For each link with K > 0, in iteration i:
+
+1. When i > 1 and excision is enabled with ``BETA`` not zero, an excision
+   pass. If K becomes 0 the link ends with NO_TONES.
+2. The inverse feed, interpolating in iteration 1 and after a pass that
+   excised, and refilling otherwise.
+3. The engine output goes to the link's slot and to tapdet, which returns the
+   decision a few cycles after the last tap and the noise after the divider.
+4. The forward feed reads the window from the slot.
+5. The engine output goes back to the slot, or to the estimate in the last
+   iteration.
+
+Eight slots let eight links be in flight. The sequencer starts links in
+order, gives each a free slot, and frees the slot when the final forward
+block leaves the engine. It keeps the engine input busy by choosing among the
+links whose next job is ready. At N = 64 one loop must take at most 128
+cycles, so that eight links fill the engine.
+
+When every link is done and every final noise is in, seq starts tapdet's
+antenna noise step, stores the results in the bank's record and pulses
+``process_done``. A new bank starts only when the engine is idle, because its
+N may differ.
+
+Output
+------
+
+``tce_out`` takes the oldest READY bank, sends the six header beats from the
+bank's records, then walks the tone map's used tones in increasing order,
+reading the four estimate macros at one address per tone and beat. It
+converts each link to the output format, counts saturated samples and sends
+one beat per cycle while the detector is ready. The TLAST handshake releases
+the bank and hands the packet figures to csr.
+
+Timing rules
+------------
+
+At 320 MHz the period is 3.125 ns. A 16 x 16 multiply or a 32-bit add fills a
+stage. Macro outputs are registered before use. No stage holds an adder
+tree, a barrel shifter and a compare together. Every general twiddle multiply
+in the engine has a register before and after it.

@@ -1,0 +1,864 @@
+Tundra-CE interface specification
+=================================
+
+Tundra-CE estimates the channel of a MIMO-OFDM packet from its training
+symbols. It takes the receive FFT's tones for up to four antennas and four
+training symbols on an AXI4-Stream slave, and returns on an AXI4-Stream master
+a header and a denoised frequency response for every transmit-receive link,
+with each link's tap count and flags and a noise variance per antenna.
+Software sets the packet format and the tables through APB4. The algorithm is
+the iterative DFT-based estimator of "An Efficient Iterative DFT-Based Channel
+Estimation for MIMO-OFDM Systems on Multipath Channels", section III, extended
+as described in the "Algorithm" section below.
+
+This page is written so that a reference model and a testbench can be built
+from it alone. Every number that verification needs is given here once.
+
+Ports
+-----
+
+The block has one clock and one synchronous active-low reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - 320 MHz clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_s_axis_tvalid``
+     - in
+     - 1
+     - tone input valid
+   * - ``o_s_axis_tready``
+     - out
+     - 1
+     - tone input ready, high whenever the block is out of reset
+   * - ``i_s_axis_tdata``
+     - in
+     - 192
+     - two tones on four antennas, layout below
+   * - ``i_s_axis_tuser``
+     - in
+     - 18
+     - start of packet, tone index, erase flags
+   * - ``i_s_axis_tlast``
+     - in
+     - 1
+     - last beat of the packet
+   * - ``o_m_axis_tvalid``
+     - out
+     - 1
+     - estimate output valid
+   * - ``i_m_axis_tready``
+     - in
+     - 1
+     - detector ready, may be low at any time
+   * - ``o_m_axis_tdata``
+     - out
+     - 128
+     - one tone of four links, or a header beat
+   * - ``o_m_axis_tuser``
+     - out
+     - 16
+     - header flag, beat index and tone index
+   * - ``o_m_axis_tlast``
+     - out
+     - 1
+     - last beat of the output packet
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - byte address, bits 1:0 are ignored
+   * - ``i_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``i_apb_pstrb``
+     - in
+     - 4
+     - byte write strobes
+   * - ``i_apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``o_apb_prdata``
+     - out
+     - 32
+     - read data, zero when not reading
+   * - ``o_apb_pready``
+     - out
+     - 1
+     - high outside reset, so every access takes two cycles
+   * - ``o_apb_pslverr``
+     - out
+     - 1
+     - error response, see "Registers"
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, high while an enabled status bit is set
+
+The top module ``tce_top`` takes two parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``EXCISION_EN``
+     - 1
+     - 0 leaves out the excision test. ``BETA`` is then ignored and no tone
+       is ever excised.
+   * - ``NUM_BANKS``
+     - 2
+     - 1 leaves out the second estimate bank. A packet can then start only
+       when the previous one has left the output.
+
+Reset
+-----
+
+The whole block is one clock domain, so there is one reset. While
+``i_rst_n`` is low at a rising edge, every register returns to its reset
+value, both banks become FREE, every counter and status bit clears and any
+packet in flight is lost. During reset ``o_s_axis_tready``,
+``o_m_axis_tvalid``, ``o_apb_pready`` and ``o_irq`` are low, so no port
+accepts a transfer. An output packet cut by reset is never resumed.
+
+The first rising edge at which ``i_rst_n`` is sampled high raises
+``o_s_axis_tready`` and ``o_apb_pready``. A beat or an APB access can
+therefore complete at the second rising edge after reset is released, and is
+handled normally.
+
+Tone input
+----------
+
+A beat carries tones k and k + 1 of one training symbol on all four antennas.
+Sample (a, t) is antenna a and tone k + t, for a = 0..3 and t = 0..1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Description
+   * - sample (a, t) I
+     - ``tdata[24*(2a+t) +: 12]``
+     - signed 12-bit in-phase value
+   * - sample (a, t) Q
+     - ``tdata[24*(2a+t)+12 +: 12]``
+     - signed 12-bit quadrature value
+   * - start of packet
+     - ``tuser[0]``
+     - set on the first beat of a packet
+   * - tone index
+     - ``tuser[9:1]``
+     - k, the first tone of the beat, always even
+   * - erase flag (a, t)
+     - ``tuser[10 + 2a + t]``
+     - the front end marks sample (a, t) unreliable
+
+A packet is Nsym training symbols, in order, each sent as N/2 beats with tone
+index 0, 2, ..., N - 2. It therefore has Nsym * N / 2 beats. The first beat
+has the start-of-packet bit and the last beat has TLAST. Tones are in FFT bin
+order, so tone 0 is DC. Every tone of every symbol is sent, used or not.
+Samples of antennas a >= Nrx are ignored. ``o_s_axis_tready`` is high
+whenever the block is out of reset, so one beat per cycle is taken,
+sustained, and gaps of any length are allowed between beats.
+
+Checks on the input
+~~~~~~~~~~~~~~~~~~~
+
+Ingest runs these checks on each beat, in this order, and stops at the first
+that fails. The expected tone index of the first beat of each symbol is 0, and
+after that it is the previous beat's expected index plus 2.
+
+1. A start of packet inside a packet aborts the packet in progress with cause
+   TRUNCATED. The beat then starts a new packet and is checked as one.
+2. At a start of packet the configuration is checked (see
+   "Configuration conflicts"). A conflict aborts with STREAMS and no bank is
+   claimed. Otherwise, if no bank is FREE, the packet is dropped with cause
+   NO_BANK. Otherwise the lowest-numbered FREE bank is claimed.
+3. A tone index above the expected one aborts with TONE_GAP, and one below it
+   with TONE_DUP.
+4. TLAST on any beat but the last beat of the last symbol aborts with
+   EARLY_LAST.
+5. The last beat of the last symbol without TLAST aborts with MISSING_LAST.
+
+Inside a packet, when ``IDLE_LIMIT`` is not zero and that many consecutive
+cycles pass with no beat, the packet is aborted with TRUNCATED at the cycle
+where the count is reached.
+
+An abort returns the packet's bank to FREE, sets ``LAST_CAUSE``, counts the
+cause and sets the ABORT status bit. A drop counts NO_BANK, sets
+``LAST_CAUSE`` and sets the DROP status bit. After an abort or a drop, the
+beats of that packet are discarded up to and including the next TLAST beat,
+or up to the next start of packet, which starts a new packet. When the
+aborting beat itself carries TLAST, discarding ends with it. A beat that
+arrives outside a packet and is not a start of packet is discarded, counted
+in ``CNT_STRAY`` and sets the STRAY status bit. Discarded beats of an aborted
+or dropped packet are not counted as stray.
+
+Recovery takes no cycles. The beat after an aborting beat can start a packet.
+A start of packet that truncates its predecessor frees that bank and claims it
+again at once, so it never finds itself without a bank because of the packet
+it truncated. The sequence number grows by one at every bank claim, so a
+truncated packet and an aborted one each use a number.
+
+Configuration conflicts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+At a start of packet, ingest checks the configuration the packet will use. Any
+of these aborts the packet with STREAMS.
+
+* Nss > Nsym.
+* ``PRECURSOR`` > CP or ``LMIN`` > CP, where CP is N/4 or N/8.
+* Nsym is 1, 2 or 4 and two of the used cover rows (rows 0 to Nss - 1,
+  columns 0 to Nsym - 1) are not orthogonal.
+* Nsym is 3 and the used cover rows are not linearly independent (see
+  "Despreading").
+
+Estimate output
+---------------
+
+An output packet is a header of six beats followed by the used tones of the
+packet's tone map in increasing tone index. Each used tone takes
+B = ceil(Nrx * Nss / 4) beats, and beat j of a tone carries links 4j to 4j + 3.
+Null tones are not sent. Link l = r * Nss + s is the link from stream s to
+antenna r. ``o_m_axis_tvalid`` stays high from the first header beat to the
+TLAST beat when the detector is ready, so a packet leaves at one beat per
+cycle. The detector can stall at any beat.
+
+.. list-table:: Output TUSER
+   :header-rows: 1
+
+   * - Bits
+     - Header beat
+     - Data beat
+   * - 0
+     - 1
+     - 0
+   * - 3:1
+     - header beat index, 0 to 5
+     - j, the beat within the tone
+   * - 12:4
+     - 0
+     - tone index
+   * - 15:13
+     - 0
+     - 0
+
+On a data beat, link 4j + i sits in ``tdata[32*i +: 32]``, with I in the low
+16 bits and Q in the high 16 bits, both signed. Link positions at or above
+Nrx * Nss carry zero. A link with the NO_TONES flag carries zero on every
+tone. TLAST is set on the last data beat, or on the last header beat when the
+tone map has no used tone.
+
+.. list-table:: Header beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - sequence number of the packet
+   * - 17:16
+     - ``N_LOG``
+   * - 18
+     - ``CP_EIGHTH``
+   * - 20:19
+     - ``NRX_M1``
+   * - 22:21
+     - ``NSS_M1``
+   * - 24:23
+     - ``NSYM_M1``
+   * - 26:25
+     - ``NITER_M1``
+   * - 39:32
+     - ``PRECURSOR``
+   * - 47:40
+     - ``LMIN``
+   * - 63:48
+     - saturated samples, saturating at 65,535
+   * - 79:64
+     - erased samples, saturating at 65,535
+   * - 89:80
+     - used tones in the tone map
+   * - all others
+     - 0
+
+Header beat 1 holds the noise variance of antenna a in bits ``32*a +: 32``, as
+an unsigned floating value (mantissa in bits 15:0, signed exponent in bits
+23:16, bits 31:24 zero). Antennas at or above Nrx carry zero.
+
+Header beats 2 to 5 hold link l = 4 * (beat - 2) + i in bits ``32*i +: 32``.
+Links at or above Nrx * Nss carry zero.
+
+.. list-table:: Link record in header beats 2 to 5
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - tap count L
+   * - 8
+     - NOISE_ONLY
+   * - 9
+     - LONG
+   * - 10
+     - EXCESS
+   * - 11
+     - NO_TONES
+   * - 21:12
+     - tones excised from this link in the packet
+   * - 31:22
+     - 0
+
+A link is of low confidence when any of its four flags is set.
+
+Packet flow
+-----------
+
+The estimate memory has ``NUM_BANKS`` banks. A bank is FREE, INGEST, QUEUED,
+PROCESS, READY or DRAIN. A start of packet claims the lowest-numbered FREE
+bank (INGEST). When the last beat has been absorbed the bank is QUEUED. Banks
+are processed one at a time in arrival order (PROCESS) and then wait for the
+output (READY). The output sends READY banks in arrival order (DRAIN), and the
+TLAST handshake returns the bank to FREE. A start of packet accepted at the
+same rising edge as that TLAST handshake can claim the bank being released.
+The detector's back-pressure never stops ingest or processing. A bank that
+cannot drain stays READY, and a packet that then finds no FREE bank is dropped
+with NO_BANK.
+
+Processing never aborts, so every packet that is not aborted during ingest
+leaves the output complete, and nothing is sent of an aborted or dropped
+packet.
+
+Registers
+---------
+
+Addresses are byte addresses of 32-bit registers. Reserved bits read as zero
+and ignore writes. A write honours ``i_apb_pstrb`` byte by byte, and the
+checks below apply to the merged value. The access types are RW
+(read-write), RO (read-only), W1S (write one to act, reads zero) and W1C
+(write one to clear).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x54434531
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - major in 31:16, minor in 15:0
+   * - 0x008
+     - ``CTRL``
+     - W1S
+     - 0
+     - 0 ``APPLY``, 1 ``CLEAR_COUNTERS``
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - 2:0 bank 0 state, 5:3 bank 1 state (bank state codes below)
+   * - 0x010
+     - ``CFG0``
+     - RW
+     - 0x00023330
+     - 1:0 ``N_LOG``, 2 ``CP_EIGHTH``, 5:4 ``NRX_M1``, 9:8 ``NSS_M1``,
+       13:12 ``NSYM_M1``, 17:16 ``NITER_M1``
+   * - 0x014
+     - ``CFG1``
+     - RW
+     - 0x00000100
+     - 7:0 ``PRECURSOR``, 15:8 ``LMIN``, 21:16 ``OUT_SCALE`` (signed)
+   * - 0x018
+     - ``CFG2``
+     - RW
+     - 0x00180600
+     - 15:0 ``BETA`` (unsigned, 8 fraction bits), 23:16 ``LONG_RATIO``
+   * - 0x01C
+     - ``SIGMA2_FLOOR``
+     - RW
+     - 0
+     - 15:0 mantissa, 23:16 signed exponent
+   * - 0x020
+     - ``IDLE_LIMIT``
+     - RW
+     - 0
+     - 15:0 cycles without a beat inside a packet, 0 disables
+   * - 0x024
+     - ``COVER``
+     - RW
+     - 0x00006CA0
+     - bit 4s + n set means C[s][n] = -1, clear means +1
+   * - 0x030
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 DONE, 1 ABORT, 2 DROP, 3 LOW_CONF, 4 STRAY
+   * - 0x034
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per status bit
+   * - 0x038
+     - ``LAST_CAUSE``
+     - RO
+     - 0
+     - 2:0 cause code of the last abort or drop
+   * - 0x03C
+     - ``SEQ``
+     - RO
+     - 0
+     - 15:0 sequence number the next claim will use
+   * - 0x040 to 0x074
+     - counters
+     - RO
+     - 0
+     - see below
+   * - 0x100 to 0x13C
+     - ``TONE_MAP[0..15]``
+     - RW
+     - 0
+     - bit b of word w set means tone 32w + b is used
+   * - 0x200 to 0x27C
+     - ``TRAINING[0..31]``
+     - RW
+     - 0
+     - bits 2b+1:2b of word w are the quadrant q of tone 16w + b
+
+``N_LOG`` selects N = 64 << ``N_LOG``. ``CP_EIGHTH`` selects CP = N/8, and
+CP = N/4 when clear. ``NRX_M1``, ``NSS_M1``, ``NSYM_M1`` and ``NITER_M1`` hold
+Nrx - 1, Nss - 1, Nsym - 1 and Niter - 1. ``PRECURSOR`` is P, the number of
+taps at the end of the impulse response that are kept as channel, and ``LMIN``
+is the minimum window Lmin. ``OUT_SCALE`` is S, the output's power-of-two
+scale. ``BETA`` is the excision threshold, where 0 disables excision.
+``LONG_RATIO`` is the echo test ratio, where 0 disables the test. The training
+symbol on tone k is j^q for the quadrant q of that tone. The reset value of
+``COVER`` is the 4 x 4 Hadamard cover with rows ++++, +-+-, ++-- and +--+.
+
+The bank state codes are FREE 0, INGEST 1, QUEUED 2, PROCESS 3, READY 4 and
+DRAIN 5. Bank 1 reads as FREE in the ``NUM_BANKS`` = 1 build.
+
+Counters are 32 bits, saturate at 2^32 - 1 and clear when ``CLEAR_COUNTERS``
+is written. A clear and an event at the same edge leave the counter at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Counter
+     - Counts
+   * - 0x040
+     - ``CNT_STREAMS``
+     - aborts with cause STREAMS
+   * - 0x044
+     - ``CNT_TONE_GAP``
+     - aborts with cause TONE_GAP
+   * - 0x048
+     - ``CNT_TONE_DUP``
+     - aborts with cause TONE_DUP
+   * - 0x04C
+     - ``CNT_EARLY_LAST``
+     - aborts with cause EARLY_LAST
+   * - 0x050
+     - ``CNT_MISSING_LAST``
+     - aborts with cause MISSING_LAST
+   * - 0x054
+     - ``CNT_TRUNCATED``
+     - aborts with cause TRUNCATED
+   * - 0x058
+     - ``CNT_NO_BANK``
+     - packets dropped with cause NO_BANK
+   * - 0x05C
+     - ``CNT_STRAY``
+     - stray beats
+   * - 0x060
+     - ``CNT_SAT``
+     - saturated samples of output packets (header beat 0)
+   * - 0x064
+     - ``CNT_ERASED``
+     - erased samples of output packets (header beat 0)
+   * - 0x068
+     - ``CNT_EXCISED``
+     - excised tones of output packets, summed over links
+   * - 0x06C
+     - ``CNT_LOW_CONF``
+     - low-confidence links of output packets
+   * - 0x070
+     - ``CNT_OUT_SAT``
+     - output samples that saturated
+   * - 0x074
+     - ``CNT_PACKETS``
+     - output packets
+
+The packet counters from ``CNT_SAT`` on are updated at the TLAST handshake of
+the output packet. The cause counters are updated at the abort or drop.
+
+Cause codes are STREAMS 1, TONE_GAP 2, TONE_DUP 3, EARLY_LAST 4, MISSING_LAST
+5, TRUNCATED 6 and NO_BANK 7.
+
+Errors on APB
+~~~~~~~~~~~~~
+
+An access gets PSLVERR, and a write then changes nothing, in these cases.
+
+* The address is not in the map above.
+* A write to an RO register.
+* A write to ``CFG1`` with ``PRECURSOR`` > 128, ``LMIN`` = 0 or ``LMIN`` > 128.
+* A write to ``SIGMA2_FLOOR`` whose mantissa is neither zero nor has bit 15
+  set.
+
+Cross-field limits, such as ``PRECURSOR`` > CP, are not checked at the write.
+They abort the packet that would use them (see "Configuration conflicts").
+
+Shadowing and apply
+~~~~~~~~~~~~~~~~~~~
+
+``CFG0`` to ``COVER``, ``TONE_MAP`` and ``TRAINING`` are shadow registers.
+Reading them returns what software wrote. Writing ``APPLY`` copies every
+shadow register into the active set at the rising edge that completes the
+write. Every start of packet copies the active set into the bank it claims,
+whether or not an apply happened since the last packet, and the packet uses
+that copy until its bank is FREE again. A start of packet accepted at rising
+edge s uses the active set with every apply completed at or before edge s.
+Writes made after an apply, or while a packet runs, therefore never reach a
+packet until the next apply, and a packet never sees half of an update.
+
+Interrupts
+~~~~~~~~~~
+
+A status bit is set by its event and cleared by writing one to it. When an
+event and a clear meet at one edge, the bit stays set. ``o_irq`` is high while
+any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set by
+   * - DONE
+     - the TLAST handshake of an output packet
+   * - ABORT
+     - an abort, of any cause but NO_BANK
+   * - DROP
+     - a drop with NO_BANK
+   * - LOW_CONF
+     - the TLAST handshake of an output packet with a low-confidence link
+   * - STRAY
+     - a stray beat
+
+Algorithm
+---------
+
+This section defines the arithmetic bit by bit. The reference model's
+bit-accurate mode follows it exactly and the RTL must match every output bit.
+The model's double-precision mode runs the same steps on real numbers without
+the rounding, saturation and block exponents.
+
+We use N = 64 << ``N_LOG`` tones, n = log2 N, CP = N/4 or N/8, P =
+``PRECURSOR``, Lmin = ``LMIN`` and M = N/8. Tone k and tap t run from 0 to N -
+1. The number of links is Nrx * Nss.
+
+Helper operations on integers:
+
+* ``rnd(x, s)`` is ``floor((x + 2^(s-1)) / 2^s)`` for s > 0 and x for s = 0,
+  so halves round up.
+* ``shift(x, s)`` is ``rnd(x, s)`` for s > 0 and ``x * 2^-s`` for s <= 0.
+* ``satw(x)`` clamps x to the signed w-bit range.
+* ``bitlen(x)`` of x >= 0 is the number of bits of x, with ``bitlen(0)`` = 0.
+* ``norm(x)`` is x for x >= 0 and -x - 1 for x < 0.
+* An unsigned floating value is a pair (mantissa, exponent) with value
+  mantissa * 2^exponent. Hardware keeps the mantissa in [2^15, 2^16), or zero
+  with exponent 0. The largest value is (0xFFFF, 127).
+
+Least squares and despreading
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ingest rotates sample Y of tone k by the conjugate of the training symbol j^q,
+giving 13-bit values without rounding: q = 0 keeps (I, Q), q = 1 gives (Q,
+-I), q = 2 gives (-I, -Q) and q = 3 gives (-Q, I).
+
+A sample is saturated when its raw I or Q is -2048 or 2047. The header counts
+saturated samples and erased samples over every tone of every symbol of the
+antennas a < Nrx.
+
+The least-squares estimate of link (r, s) uses coefficients d[s][n] and a
+scale. The cover is C[s][n] = +1 or -1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Nsym
+     - Nss
+     - d[s][n]
+     - scale
+   * - 1, 2 or 4
+     - any allowed
+     - C[s][n]
+     - 1/Nsym
+   * - 3
+     - 1
+     - C[0][n]
+     - 1/3
+   * - 3
+     - 2
+     - (3 C[s][n] - a C[1-s][n]) / 2, where a = C[0]·C[1], which must be +1
+       or -1
+     - 1/4
+   * - 3
+     - 3
+     - the entries of 2 C^-1 transposed, so d[s][n] = 2 (C^-1)[n][s]
+     - 1/2
+
+For Nsym = 3 and Nss = 3, C must be invertible (its determinant is then +4 or
+-4, and 2 C^-1 has entries -1, 0 and +1). For Nss = 2, the rows must differ in
+exactly one or exactly two places, so that a is +1 or -1. This is the
+least-squares inverse of the cover, written with adds, subtracts and shifts.
+
+The raw sum is ``S = sum over n of d[s][n] * Y_n[r][k]`` over the rotated
+samples, and the LS value is kept with 16 fraction bits as
+``V = S * 2^16 * scale`` for scales 1, 1/2 and 1/4, and ``V = S * 21845`` for
+scale 1/3.
+
+The despreading gain G of a link is the sum over n of the squares of
+d[s][n] * scale. It is 1/Nsym for orthogonal covers, 1/3 for Nsym = 3 and one
+stream, 3/8 for two streams and 1/2 for three.
+
+Known tones
+~~~~~~~~~~~
+
+Tone k is known for link (r, s) when the tone map marks it used, the erase
+flag of antenna r is clear on that tone in every symbol, and no excision pass
+of this packet has excised it for this link. K is the number of known tones.
+A link with K = 0 after ingest has no estimate. It gets a zero response, L =
+Lmin, the single flag NO_TONES, an excised count of 0 and the largest noise
+variance, and runs no transform.
+
+Block exponents
+~~~~~~~~~~~~~~~
+
+Work data are 16-bit mantissas with one exponent per block, and the value of a
+sample is mantissa * 2^exponent in units of rotated input samples. Let A(r) be
+the largest of |I| and |Q| over every rotated sample of antenna r in every
+symbol and tone of the packet. The LS exponent of the antenna's links is
+``e_LS = bitlen(A(r)) - 14``. The LS mantissa of a known tone at exponent e is
+``m_LS = sat16(rnd(V, 16 + e))``. A mantissa m at exponent e_W is carried to
+exponent e >= e_W as ``sat16(rnd(m, e - e_W))``.
+
+Iterations
+~~~~~~~~~~
+
+Each link runs Niter iterations, i = 1 to Niter. An iteration has an
+excision pass (iterations i > 1 only, when enabled), an inverse transform, a
+tap decision, a window and a forward transform. The forward transform's
+output, H_W at exponent e_W, is the estimate after the last iteration and the
+previous estimate of the next one.
+
+Excision pass
+~~~~~~~~~~~~~
+
+The pass runs in iteration i > 1 when ``EXCISION_EN`` = 1 and ``BETA`` is not
+zero. Let sigma2 be the link's noise from the previous iteration and F the
+larger of sigma2 and ``SIGMA2_FLOOR``, compared by value. When F is zero the
+pass excises nothing. Otherwise, at the exponent ``e_X = max(e_LS, e_W)``,
+every known tone has
+
+* ``dI = m_LS.I - m_W.I`` and ``dQ = m_LS.Q - m_W.Q``, both carried to e_X,
+* ``D = dI^2 + dQ^2``,
+* ``T = shift(BETA * F.mantissa, 2 e_X + 8 - F.exponent)``, clamped to
+  2^40 - 1,
+
+and the tone is excised when D > T. An excised tone stays unknown for the rest
+of the packet. The link's excised count grows by the number of tones excised,
+and K shrinks by it. If K becomes 0 the link ends at once as a link with no
+known tone, but keeps its excised count.
+
+Spectrum for the inverse transform
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The feed works at exponent e_F and sends 16-bit mantissas.
+
+* Interpolating feed, in iteration 1 and in any iteration whose excision pass
+  excised a tone: e_F = e_LS. Known tones take m_LS. Unknown tones are
+  interpolated from the known tones as below.
+* Refill feed, in every other iteration: e_F = max(e_LS, e_W). Known tones
+  take m_LS at e_F and unknown tones take m_W carried to e_F.
+
+Interpolation with R = 32: the known tones are taken cyclically, so the
+previous known tone of an unknown tone k is a (possibly a - N, the last known
+tone of the spectrum) and the next is b (possibly b + N). With values Va and
+Vb, ``a' = max(a, b - R - 1)``, ``D = b - a'`` and ``t = k - a'``:
+
+* if t <= 0, the tone takes Va;
+* otherwise it takes ``Va + rnd((Vb - Va) * t * RECIP[D], 16)`` on I and Q
+  separately, with ``RECIP[D] = floor(65536 / D + 1/2)``.
+
+A run of R unknown tones or fewer is therefore a linear ramp, and a longer run
+holds Va and ramps over its last R tones. With one known tone every tone takes
+its value.
+
+Transform
+~~~~~~~~~
+
+The engine computes an N-point DFT of 16-bit mantissas x[0..N-1] at exponent
+e_in, with ``h`` halving stages, in either direction. Inside it keeps 22-bit
+signed I and Q with 4 fraction bits. Every operation below saturates its
+result with ``sat22``. The transform has n radix-2 stages, numbered from 0 in
+the order below, and stage s halves when ``s < h``. Inside ``lane()`` the
+stages of the leading ``small()`` come first and those of the inner
+``lane()`` follow, and every lane and every group uses the same numbers.
+
+* ``bfly(a, b, s)`` returns a + b and a - b, each passed through ``rnd(., 1)``
+  when stage s halves.
+* ``twid(v, L, p)`` multiplies v by W = exp(-2 pi i p / L). With p taken
+  mod L, p = 0 returns v, 4p = L returns (v.Q, -v.I), 2p = L returns (-v.I,
+  -v.Q) and 4p = 3L returns (-v.Q, v.I). Any other p uses
+  ``c = floor(cos(2 pi p / L) * 2^14 + 1/2)`` and
+  ``s = floor(-sin(2 pi p / L) * 2^14 + 1/2)``, and returns
+  ``(rnd(v.I c - v.Q s, 14), rnd(v.I s + v.Q c, 14))``.
+* ``small(y)`` for P = 2, 4 or 8 points is a radix-2 decimation-in-frequency
+  DFT. For span = P, P/2, ..., 2, in that order and as one stage each, every
+  block of ``span`` entries pairs entry t with entry t + span/2 (t < span/2),
+  keeps the sum in place of entry t and puts ``twid(difference, span, t)`` in
+  place of entry t + span/2. The results are then read in bit-reversed order,
+  so ``small`` returns the DFT in natural order.
+* ``lane(y)`` for M points: when M = 1 it returns y. Otherwise the leading
+  size P is 8 for M = 8 and M = 64, 4 for M = 32 and 2 for M = 16, and Q = M /
+  P. For each q < Q, ``G_q = small(y[q], y[q + Q], ..., y[q + (P-1) Q])``.
+  Then every ``G_q[k1]`` becomes ``twid(G_q[k1], M, q k1)``. For each k1 < P,
+  ``Z = lane(G_0[k1], ..., G_(Q-1)[k1])`` and ``out[k1 + P k2] = Z[k2]``.
+
+The transform is then:
+
+1. For the inverse direction, every input is conjugated.
+2. ``v[t] = x[t] * 16``.
+3. For each lane j < 8, ``A_j = lane(v[j], v[8 + j], ..., v[8 (M-1) + j])``.
+   These are stages 0 to log2 M - 1.
+4. ``A_j[k1]`` becomes ``twid(A_j[k1], N, j k1)``.
+5. For each k1 < M, ``X[k1 + M k2] = small(A_0[k1], ..., A_7[k1])[k2]``.
+   These are the last three stages.
+6. For the inverse direction, every output is conjugated.
+7. Renormalization: B is the bitwise OR of ``norm()`` of every output I and Q,
+   ``sh = bitlen(B) - 15``, and each output is ``sat16(shift(X, sh))``.
+
+The output exponent is ``e_out = e_in + h + sh - 4``, less n for the inverse
+direction. The inverse transform halves at every stage (h = n), so its output
+is the inverse DFT with the 1/N factor.
+
+Tap statistics and decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The inverse transform gives taps h[t] at exponent e_h. The tap power is
+``p[t] = h.I^2 + h.Q^2`` of the mantissas. The noise region is Omega = [CP, N
+- P) with |Omega| = N - P - CP taps.
+
+* Emax is the largest p over Omega, Snoise the sum of p over Omega and Sin the
+  sum of p over the other taps.
+* ``E3(i) = p[i-3] + p[i-2] + p[i-1]`` for i = 3 to CP. The hit is the
+  largest i with E3(i) > 3 Emax. There may be none.
+
+The decision takes the first rule that applies:
+
+1. ``LONG_RATIO`` is not zero and Emax * |Omega| > ``LONG_RATIO`` * Snoise:
+   L = CP, flag LONG.
+2. No hit: L = Lmin, flag NOISE_ONLY.
+3. The hit is CP: L = CP, flag LONG.
+4. Snoise > Sin: L = CP, flag EXCESS.
+5. Otherwise L = max(hit, Lmin), no flag.
+
+Rule 1 separates an echo beyond the prefix from noise. A noise-only region
+has its largest tap within a few times its mean, while one strong tap in it
+carries most of Snoise.
+
+Noise of a link
+~~~~~~~~~~~~~~~
+
+Each inverse transform also gives the link's noise per tone, sigma2 =
+Snoise / |Omega| * N^2 / K in units of input samples squared, as an unsigned
+floating value:
+
+* If Snoise = 0, sigma2 is zero.
+* ``ls = bitlen(Snoise)``, ``Dn = |Omega| * K`` and ``ld = bitlen(Dn)``.
+* ``Sn = floor(Snoise * 2^(32 - ls))``, which truncates when ls > 32, and
+  ``Dn' = Dn * 2^(18 - ld)``.
+* ``q = floor(Sn * 4 / Dn')``, which lies in [2^15, 2^17).
+* If q >= 2^16 the mantissa is floor(q / 2) and ``x = 1``, otherwise the
+  mantissa is q and ``x = 0``.
+* The exponent is ``ls - ld - 16 + x + 2n + 2 e_h``. An exponent above 127
+  gives the largest value, and one below -128 gives zero.
+
+Window and forward transform
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window keeps taps [0, L) and [N - P, N) of the inverse transform's output
+mantissas and zeroes the rest. The forward transform takes them at e_in = e_h
+with ``h = min(n, ceil(log2(L + P)) + 1)`` halving stages.
+
+Antenna noise variance
+~~~~~~~~~~~~~~~~~~~~~~
+
+When every link of a packet is done, antenna r's noise variance is formed
+from the final sigma2 of its links s = 0 to Nss - 1.
+
+* If any of these links has NO_TONES, the variance is the largest value.
+* Otherwise, with emax the largest link exponent among the non-zero sigma2,
+  ``acc = sum of floor(mant_s / 2^(emax - e_s))`` over the links (zero
+  values add nothing), and ``prod = acc * FACT``, where
+  ``FACT = floor(2^14 / (G * Nss) + 1/2)`` for the packet's despreading gain
+  G. It is 16384 * Nsym / Nss for orthogonal covers, 49152 for Nsym = 3 with
+  one stream, 21845 for two streams and 10923 for three.
+* If prod = 0 the variance is zero. Otherwise ``lp = bitlen(prod)``, the
+  mantissa is ``floor(prod / 2^(lp - 16))`` and the exponent is
+  ``emax + lp - 30 + 2 S``, where S is ``OUT_SCALE``.
+* An exponent above 127 gives the largest value, and one below -128 gives
+  zero.
+
+The result is the noise per tone of the received data in the square of the
+output's units.
+
+Output conversion
+~~~~~~~~~~~~~~~~~
+
+The final H_W of a link, mantissa m at exponent e_W, leaves as
+``sat16(shift(m, -(e_W + S)))`` on I and Q. A sample whose I or Q saturates
+counts once in ``CNT_OUT_SAT``.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - input
+     - one beat per cycle, sustained
+   * - output
+     - one beat per cycle while the detector is ready
+   * - latency at 4x4, four symbols, three iterations, sink idle
+     - at most 1,280 cycles at N = 64 and 9,000 at N = 512, from the TLAST
+       handshake of the input to the first header beat of its output
