@@ -135,7 +135,7 @@ package tce_pkg;
     logic [7:0] long_ratio;
     float_t sigma2_floor;
     logic [15:0] idle_limit;
-    logic [15:0] cover;
+    logic [15:0] cover_sign;
   } cfg_t;
 
   typedef logic [NMAX-1:0] tone_map_t;
