@@ -191,6 +191,11 @@ For each link with K > 0, in iteration i:
 5. The engine output goes back to the slot, or to the estimate in the last
    iteration.
 
+The link loop runs Niter times, extended after an excising pass as the
+specification states, so a link can run up to 2 Niter iterations. The job and
+tag field ``iter`` holds min(i - 1, 3), which is all refill needs (0 for the
+first iteration, 1 for the first excision pass).
+
 Eight slots let eight links be in flight. The sequencer starts links in
 order, gives each a free slot, and frees the slot when the final forward
 block leaves the engine. It keeps the engine input busy by choosing among the

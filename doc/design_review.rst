@@ -1,0 +1,194 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work started,
+by working concrete cases through it. A second reading of the plan added six
+cases, and the model's interference run added one more. Each row gives the
+failing case, its severity, the fix (or the reason for none) and the test or
+run that covers it. Test names are case files in ``dv/tests/cases`` run by
+``make test``, the unit testbenches ``tb_xform`` and ``tb_tapdet``, or the
+named make target.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A sample at -2048 rotated by -1 or by plus or minus j becomes +2048,
+       which wraps in 12 bits and swamps the noise region.
+     - high
+     - Raw planes keep 13-bit rotated I and Q.
+     - ``corner_all_saturated``
+   * - R2
+     - N = 64, Lmin = 6, a 5-tap channel at 10 dB hits at i = 4, so L is
+       below Lmin.
+     - high
+     - L = max(hit, Lmin) with no flag.
+     - assertion in tce_tapdet, ``tb_tapdet``, ``scale_floor_lmin``
+   * - R3
+     - Four interferer tones at +20 dB inflate sigma2 in iteration 1, and an
+       excised tone refilled from H_W brings the interferer back.
+     - high
+     - An excised tone is interpolated between known tones and the threshold
+       uses max(sigma2, floor). The specification states the limit on BETA.
+     - ``interferers``, ``interferers_no_excision``, ``make model``
+   * - R4
+     - Nsym = 3 with two or three streams has no orthogonal cover, so the
+       plain 1/Nsym despreading leaks streams into each other.
+     - high
+     - Superseded by S6: full-rank covers are despread with their
+       least-squares inverse, and rank-deficient ones abort with STREAMS.
+     - ``streams_nsym3``, ``abort_streams``
+   * - R5
+     - The plan's targets had drifted from the acceptance figures and named a
+       C++ model.
+     - high
+     - The targets are the requirements' figures, and the model is Python
+       with bit-accurate and double-precision modes.
+     - ``make model``, ``latency_n64``, ``latency_n512``
+   * - R6
+     - A start of packet that truncates its predecessor while the other bank
+       drains found no FREE bank and was dropped.
+     - high
+     - Recovery takes no cycles, and a truncating start of packet re-claims
+       the bank it frees.
+     - ``corner_abort_while_draining``, ``abort_truncated_sop``
+   * - R7
+     - Every tone of one antenna erased gives K = 0, an interpolation with no
+       anchor and a divide by zero.
+     - medium
+     - K = 0 gives a zero response, Lmin, NO_TONES and the largest variance.
+     - ``erased_antenna``
+   * - R8
+     - Noise-only input always chose EXCESS, because Omega holds more taps
+       than the prefix.
+     - high
+     - The decision tests no hit before Snoise > Sin.
+     - ``noise_only``, ``long_channel``, ``tb_tapdet``
+   * - R9
+     - The bank was marked complete while raw words were still queued, so
+       the first LS read met a write on the same macro.
+     - high
+     - The bank is QUEUED only after the last raw word and its record are
+       written.
+     - port assertions in tce_mem on every top-level case
+   * - R10
+     - A start of packet in the middle of a fifty-write update committed a
+       new N with half of the old tables.
+     - medium
+     - Commit only what an apply has snapshot (see S4).
+     - ``corner_tone_map_change``, ``writes_during_packet``
+   * - R11
+     - The cell budget could not hold fifteen complex multipliers, their
+       tables and the engine buffers, and small buffers became flops.
+     - medium
+     - No cell budget. Engine buffers deeper than eight entries are register
+       file macros, and layout runs unit by unit.
+     - ``make synth``
+   * - R12
+     - A 34-cycle divider on each of eight links in flight missed the 1,280
+       cycle target at N = 64.
+     - medium
+     - The divider takes at most 18 cycles, and requests queue.
+     - ``latency_n64``
+   * - R13
+     - A scan pass over the slot did not fit the 128-cycle link loop at
+       N = 64.
+     - medium
+     - tce_tapdet works on the inverse output stream, which starts at tap CP.
+     - ``latency_n64``
+   * - R14
+     - The run of unknown tones through DC needs the last known tone, which
+       the feed would read last.
+     - low
+     - Ingest records the last known tone and the feed reads it first.
+     - every iteration-1 packet with a null DC tone, for example
+       ``basic_4x4_n64``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - One apply, then packet 1 in bank 0 and packet 2 in bank 1. Nothing was
+       committed into bank 1, so packet 2 ran on stale values.
+     - high
+     - Every start of packet copies the active set into its bank.
+     - ``interferers``, ``random_stalls`` and every case with one
+       configuration and several packets
+   * - S2
+     - After iteration 2 excises an interferer tone, null tones still take
+       the H_W that carries its leakage.
+     - high
+     - An iteration whose pass excises interpolates every unknown tone from
+       the known tones.
+     - ``interferers``, ``make model``
+   * - S3
+     - A tap beyond the prefix (N = 64, powers 1.0, 0.2 and 0.25 at taps 0,
+       10 and 20) gave a short window with no flag.
+     - high
+     - Rule 1 of the decision compares Emax * abs(Omega) with LONG_RATIO *
+       Snoise and flags LONG.
+     - ``long_channel``, ``tb_tapdet``
+   * - S4
+     - Writes made after an apply but before the next start of packet
+       reached that packet half finished.
+     - high
+     - Apply snapshots the shadow registers into the active set, and a start
+       of packet takes only the active set.
+     - ``corner_tone_map_change``, ``writes_during_packet``
+   * - S5
+     - Interferers on tones 62, 63, 1 and 2 at N = 64. The streaming feed
+       could not know that tone 61 is the last known tone before the wrap.
+     - high
+     - The excision pass runs before the inverse feed and records the last
+       surviving known tone.
+     - ``interferers`` (tones 1, 2, 30 and 63)
+   * - S6
+     - Nsym = 3 with two or three streams was always aborted, though a
+       full-rank cover can be inverted with shifts.
+     - medium
+     - Despreading with the least-squares inverse, coefficients 0, 1/4 and
+       1/2, and the matching noise factor.
+     - ``streams_nsym3``
+
+Model runs
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Three or four interferer tones at +20 dB and 30 dB SNR, three
+       iterations. Iteration 2 excises only the strongest tones because
+       sigma2 is inflated, iteration 3 excises the rest and restarts from an
+       interpolated spectrum, so the last estimate had one refinement and was
+       22 dB worse than without the interferer.
+     - high
+     - An iteration whose pass excises is followed by at least Niter - 1
+       more iterations, up to 2 Niter in all. A higher BETA was tried and
+       misses the strong tones, and a threshold relative to the estimate's
+       power did not help.
+     - ``make model``, ``interferers``

@@ -1,0 +1,175 @@
+Verification
+============
+
+Every top-level test compares the block with one transaction-level reference
+model in Python (the ``tcemodel`` package in ``dv/model``). The model is
+written from the interface specification alone. It holds the register file,
+the ingest checks, the bank bookkeeping and the output packet layout, and it
+runs the estimator in bit-accurate arithmetic, so the testbench can compare
+every output beat exactly. The same estimator also runs in double precision,
+which is what the accuracy figures are measured against.
+
+How the pieces fit
+------------------
+
+A test case is a JSON file in ``dv/tests/cases``. It lists steps such as a
+configuration, a packet with a given channel and fault, an idle gap or a
+register access. The generator walks the steps through the model and writes
+two files for the testbench: ``script.txt``, the commands that the tone
+source, the APB master and the sink execute in order, and ``expected.txt``,
+the output packets that the sink must receive. Received packets are compared
+beat for beat, and every APB read, poll, latency figure and interrupt check in
+the script is a check of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``fixed``
+     - the bit-exact primitives: rounding, the transform, the tap decision,
+       link noise, despreading, interpolation, excision, output conversion
+   * - ``algo``
+     - one link's iterations in bit-accurate and double-precision
+       arithmetic, least squares and the conventional estimator
+   * - ``packet``
+     - the block at transaction level: registers, apply, ingest checks,
+       banks, counters, interrupts and the output beats
+   * - ``stim``
+     - seeded channels, received training, input beats and malformed
+       training
+   * - ``gen``
+     - case files to ``script.txt`` and ``expected.txt``
+   * - ``nmse``
+     - accuracy, tap-count and interference tables
+   * - ``selftest``
+     - checks of ``fixed`` against NumPy and exact arithmetic
+
+The model is untimed, so a case must not depend on when the block finishes a
+packet. The generator refuses a case that does. A start of packet that would
+find no free bank while the sink runs gets a ``WAITOUT`` in front of it, and a
+drop with NO_BANK is only written with the sink stopped (``SINK 0``) and a
+``POLL`` on ``STATUS`` that shows the banks held. Packet counters and the DONE
+and LOW_CONF bits are read only after the packets they count have left, and an
+idle gap must stay at least four cycles away from ``IDLE_LIMIT``. A reset with
+packets still inside the block marks them optional. It needs a stopped sink,
+or ``cuts_output`` on a reset that follows a ``LATCHECK`` of a long packet.
+
+A case that names several builds runs on each of them, so the generator
+models every listed build and stops with an error if their scripts or
+expected packets differ.
+
+Stimulus
+--------
+
+Channels are Rayleigh with sample-spaced taps whose power falls as
+exp(-t * 50 ns / tau) for the 5-, 8- and 12-tap profiles (tau of 20, 30 and
+50 ns). The profiles keep their tap counts at every N. The standard tone map
+uses bins 1 to 26N/64 and N - 26N/64 to N - 1, and null tones carry noise
+only. The received tones are quantized to 12 bits with the signal rms at
+full scale divided by the backoff (8 unless a case sets it), summed over the
+streams, and saturated at the rails. The SNR is the ratio of signal to noise
+power per receive tone. A timing offset rotates the impulse response, so its
+first taps land at the end. Antennas at or above Nrx carry unrelated samples,
+which the block must ignore.
+
+Case files
+----------
+
+The testbench reads ``builds``, ``seed``, ``watchdog`` and ``known_issue``.
+The other keys belong to the generator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``builds``
+     - any of ``default``, ``no_excision`` and ``one_bank``
+   * - ``seed``
+     - stimulus seed, also the seed of the sink's stalls
+   * - ``watchdog``
+     - cycle limit of the run, 2,000,000 when absent
+   * - ``known_issue``
+     - the case runs and is reported, but its failure does not fail CI
+   * - ``description``
+     - what the case is for
+   * - ``steps``
+     - the list of steps below, run in order
+
+.. list-table:: Steps
+   :header-rows: 1
+
+   * - ``op``
+     - Keys
+     - Effect
+   * - ``reset``
+     - ``cycles``, ``cuts_output``
+     - reset, then the model's reset values
+   * - ``config``
+     - ``n_log``, ``cp_eighth``, ``nrx``, ``nss``, ``nsym``, ``niter``,
+       ``precursor``, ``lmin``, ``out_scale``, ``beta``, ``long_ratio``,
+       ``sigma2_floor`` ([mantissa, exponent]), ``idle_limit``, ``cover``,
+       ``tone_map`` (``standard``, ``random`` with ``density``, ``none`` or
+       16 words), ``training`` (``random`` or 32 words), ``slice``, ``apply``
+     - writes CFG0 to CFG2 and the named registers and tables, then APPLY
+       unless ``apply`` is false. ``slice`` keeps only part of the writes.
+   * - ``write``, ``read``
+     - ``addr`` (number or register name), ``data``, ``strb``, ``err``
+     - one access, the expected result taken from the model. ``err`` is
+       what the case expects and is checked against the model.
+   * - ``read_all``
+     - none
+     - reads every register and table word
+   * - ``apply``, ``clear_counters``
+     - none
+     - writes CTRL
+   * - ``packet``
+     - ``kind`` (``channel``, ``noise``, ``railed``), ``channel`` (``taps``,
+       ``offset``, ``extra`` as [delay, amplitude] pairs), ``snr_db``,
+       ``backoff``, ``rms``, ``interferers`` (``tones``, ``level_db``),
+       ``erase`` (``antenna``, ``symbols``, ``tones`` or ``fraction``),
+       ``abort`` (``cause``, ``at``, ``tail``), ``cut``, ``gaps``,
+       ``during``, ``latency``, ``label``
+     - one packet with the active configuration. ``abort`` tampers with beat
+       ``at`` (``first``, ``middle``, ``before_last``, ``last`` or a number)
+       and keeps the ``rest``, ``none`` or a number of the beats after it.
+       ``cut`` sends only the first beats. ``gaps`` and ``during`` put idle
+       cycles or further steps after a beat.
+   * - ``random_packets``
+     - ``count``, ``n_log``
+     - configurations, tone maps and training drawn from the seed, one
+       packet each
+   * - ``stray``
+     - ``count``, ``tlast``
+     - beats without a start of packet
+   * - ``idle``, ``sink``, ``waitout``
+     - ``cycles``, ``percent``, ``leave`` and ``max_cycles``
+     - the script commands of the same name. ``waitout`` waits for all but
+       ``leave`` of the packets still expected.
+   * - ``poll_busy``, ``poll_free``
+     - ``banks``, ``max_cycles``
+     - polls STATUS until the banks are READY or DRAIN, or all FREE
+   * - ``irq``
+     - none
+     - checks ``o_irq``
+
+Running
+-------
+
+Every command runs from the repository root.
+
+.. code-block:: sh
+
+   PYTHONPATH=dv/model python3 -m tcemodel.selftest
+   PYTHONPATH=dv/model python3 -m tcemodel.gen --case dv/tests/cases/basic_4x4_n64.json --out build/cases/basic_4x4_n64
+   PYTHONPATH=dv/model python3 -m tcemodel.nmse
+   PYTHONPATH=dv/model python3 -m tcemodel.nmse --channels 200 --n512
+
+The self-test compares the transform with ``numpy.fft`` for every N, both
+directions and several halving counts. Its error is at most 16 output LSB at
+the peak and 2 LSB rms, where the peak is set by the small bias of rounding
+halves up in the halving stages. It also checks the despreading coefficients
+of every cover, symbol count and stream count against the pseudo-inverse
+property. The accuracy tables use one link with one symbol, the standard tone
+map, three iterations and the reset values of BETA and LONG_RATIO.

@@ -1,0 +1,1 @@
+"""Reference model and stimulus of the Tundra-CE channel estimator."""

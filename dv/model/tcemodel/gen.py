@@ -1,0 +1,412 @@
+"""Turns a case file into a testbench script and the expected output packets."""
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+from . import packet as block_model
+from . import stim
+
+BUILDS = {
+    "default": dict(excision_en=True, num_banks=2),
+    "no_excision": dict(excision_en=False, num_banks=2),
+    "one_bank": dict(excision_en=True, num_banks=1),
+}
+
+REGISTER_NAMES = {
+    "ID": 0x000, "VERSION": 0x004, "CTRL": 0x008, "STATUS": 0x00C, "CFG0": 0x010, "CFG1": 0x014,
+    "CFG2": 0x018, "SIGMA2_FLOOR": 0x01C, "IDLE_LIMIT": 0x020, "COVER": 0x024,
+    "IRQ_STATUS": 0x030, "IRQ_ENABLE": 0x034, "LAST_CAUSE": 0x038, "SEQ": 0x03C,
+}
+for _i, _name in enumerate(block_model.COUNTER_NAMES):
+    REGISTER_NAMES["CNT_" + _name] = block_model.COUNTER_BASE + 4 * _i
+
+PACKET_COUNTERS = range(0x060, 0x078, 4)
+IDLE_GUARD = 4
+
+
+class CaseError(Exception):
+    pass
+
+
+def number(value):
+    if isinstance(value, str):
+        if value in REGISTER_NAMES:
+            return REGISTER_NAMES[value]
+        return int(value, 0)
+    return int(value)
+
+
+class Generator:
+    def __init__(self, case, build):
+        self.case = case
+        self.block = block_model.Block(**BUILDS[build])
+        self.rng = np.random.default_rng(case.get("seed", 1))
+        self.lines = []
+        self.expected = []
+        self.pending = []
+        self.received = 0
+        self.sink = 100
+        self.output_cut = False
+
+    # Script lines
+
+    def emit(self, line):
+        self.lines.append(line)
+
+    def comment(self, text):
+        self.emit("# " + text)
+
+    def apb_write(self, addr, data, strb=0xF, expect_err=None):
+        err = self.block.write(addr, data, strb)
+        if self.block.in_packet is not None:
+            self._apb_inside_packet()
+        if expect_err is not None and expect_err != err:
+            raise CaseError("write %03x: case expects PSLVERR %d, model gives %d" % (addr, expect_err, err))
+        self.emit("APBW %03x %08x %x %d" % (addr, data & 0xFFFFFFFF, strb, err))
+
+    def apb_read(self, addr):
+        addr &= 0xFFC
+        if addr == 0x00C:
+            status = self.block.status_known()
+            if status is None:
+                raise CaseError("STATUS read while a bank is busy; use poll")
+            self.emit("APBR 00c %08x ffffffff 0" % status)
+            return
+        data, err = self.block.read(addr)
+        mask = 0 if err else 0xFFFFFFFF
+        uncertain = self.pending and self.sink > 0
+        if addr in PACKET_COUNTERS and uncertain:
+            raise CaseError("packet counter read while packets may still leave")
+        if addr == 0x030 and uncertain:
+            mask &= ~(block_model.IRQ_DONE | block_model.IRQ_LOW_CONF)
+        if self.block.in_packet is not None:
+            self._apb_inside_packet()
+        self.emit("APBR %03x %08x %08x %d" % (addr, data & mask, mask, err))
+
+    def _apb_inside_packet(self):
+        margin = self.block.idle_margin()
+        if margin is not None and margin < 1000:
+            raise CaseError("APB access inside a packet with a short IDLE_LIMIT")
+
+    def beat(self, tuser, tlast, tdata):
+        event = self.block.beat(tuser, tlast, tdata)
+        self.emit("BEAT %05x %d %048x" % (tuser, tlast, tdata))
+        return event
+
+    def idle(self, cycles):
+        margin = self.block.idle_margin()
+        if margin is not None and abs(cycles - margin) < IDLE_GUARD:
+            raise CaseError("idle gap of %d cycles too close to IDLE_LIMIT" % cycles)
+        self.block.idle_cycles(cycles)
+        self.emit("IDLE %d" % cycles)
+
+    def collect(self):
+        """Moves newly finished packets into the expected list."""
+        while len(self.pending) < len(self.block.outbox):
+            packet = self.block.outbox[len(self.pending)]
+            entry = dict(required=True, beats=packet.beats, seq=packet.seq)
+            self.expected.append(entry)
+            self.pending.append(entry)
+
+    def wait_out(self, leave=0, max_cycles=None):
+        count = len(self.pending) - leave
+        if count <= 0:
+            return
+        if self.sink == 0:
+            raise CaseError("WAITOUT with the sink stopped")
+        packets = self.block.outbox[:count]
+        if max_cycles is None:
+            max_cycles = 20000
+            for packet in packets:
+                cfg = packet.cfg
+                work = cfg.nrx * cfg.nss * cfg.niter * 2 * (cfg.size // 8 + 80)
+                max_cycles += work + len(packet.beats) * 100 * 4 // self.sink
+        self.received += count
+        self.block.drain(count)
+        del self.pending[:count]
+        self.emit("WAITOUT %d %d" % (self.received, max_cycles))
+
+    # Steps
+
+    def run(self, steps):
+        for step in steps:
+            op = step["op"]
+            handler = getattr(self, "op_" + op, None)
+            if handler is None:
+                raise CaseError("unknown op %s" % op)
+            handler(step)
+            self.collect()
+
+    def op_reset(self, step):
+        if self.pending and self.sink > 0 and not step.get("cuts_output", False):
+            raise CaseError("reset with packets in flight and a running sink")
+        for entry in self.pending:
+            entry["required"] = False
+        self.pending = []
+        self.block.reset()
+        self.emit("RESET %d" % step.get("cycles", 4))
+
+    def op_write(self, step):
+        self.apb_write(number(step["addr"]), number(step["data"]), number(step.get("strb", 15)),
+                       step.get("err"))
+
+    def op_read(self, step):
+        self.apb_read(number(step["addr"]))
+
+    def op_read_all(self, step):
+        for addr in sorted(set(REGISTER_NAMES.values()) - {0x00C}):
+            self.apb_read(addr)
+        for addr in range(0x100, 0x140, 4):
+            self.apb_read(addr)
+        for addr in range(0x200, 0x280, 4):
+            self.apb_read(addr)
+        if self.block.status_known() is not None:
+            self.apb_read(0x00C)
+
+    def op_apply(self, step):
+        self.apb_write(0x008, 1)
+
+    def op_clear_counters(self, step):
+        self.apb_write(0x008, 2)
+
+    def op_idle(self, step):
+        self.idle(step["cycles"])
+
+    def op_sink(self, step):
+        self.sink = step["percent"]
+        self.emit("SINK %d" % self.sink)
+
+    def op_waitout(self, step):
+        self.wait_out(step.get("leave", 0), step.get("max_cycles"))
+
+    def op_irq(self, step):
+        if self.pending and self.sink > 0 and self.block.irq_enable & 9:
+            raise CaseError("IRQ check while DONE may still change")
+        self.emit("IRQ %d" % self.block.irq())
+
+    def op_poll_busy(self, step):
+        value = 0
+        for bank in step["banks"]:
+            value |= 4 << (3 * bank)
+        self.emit("POLL 00c %08x %08x %d" % (value, value, step.get("max_cycles", 100000)))
+
+    def op_poll_free(self, step):
+        if self.block.status_known() is None:
+            raise CaseError("poll for free banks while the model holds a bank")
+        self.emit("POLL 00c 00000000 0000003f %d" % step.get("max_cycles", 200000))
+
+    def op_comment(self, step):
+        self.comment(step["text"])
+
+    def op_stray(self, step):
+        for _ in range(step.get("count", 1)):
+            tdata = int(self.rng.integers(0, 1 << 62)) << 64 | int(self.rng.integers(0, 1 << 62))
+            self.beat(int(self.rng.integers(0, 1 << 17)) << 1, int(step.get("tlast", 0)), tdata)
+
+    def op_config(self, step):
+        writes = self.config_writes(step)
+        part = step.get("slice")
+        if part:
+            writes = writes[part[0]:part[1]]
+        for addr, data in writes:
+            self.apb_write(addr, data)
+        if step.get("apply", True):
+            self.apb_write(0x008, 1)
+
+    def config_writes(self, step):
+        shadow = self.block.shadow
+        cfg0, cfg1, cfg2 = shadow[0x010], shadow[0x014], shadow[0x018]
+        fields0 = dict(n_log=(0, 3, 0), cp_eighth=(2, 1, 0), nrx=(4, 3, 1), nss=(8, 3, 1),
+                       nsym=(12, 3, 1), niter=(16, 3, 1))
+        for name, (pos, mask, bias) in fields0.items():
+            if name in step:
+                value = int(step[name]) - bias
+                cfg0 = (cfg0 & ~(mask << pos)) | ((value & mask) << pos)
+        fields1 = dict(precursor=(0, 0xFF), lmin=(8, 0xFF), out_scale=(16, 0x3F))
+        for name, (pos, mask) in fields1.items():
+            if name in step:
+                cfg1 = (cfg1 & ~(mask << pos)) | ((int(step[name]) & mask) << pos)
+        fields2 = dict(beta=(0, 0xFFFF), long_ratio=(16, 0xFF))
+        for name, (pos, mask) in fields2.items():
+            if name in step:
+                cfg2 = (cfg2 & ~(mask << pos)) | ((int(step[name]) & mask) << pos)
+        writes = [(0x010, cfg0), (0x014, cfg1), (0x018, cfg2)]
+        if "sigma2_floor" in step:
+            mant, exp = step["sigma2_floor"]
+            writes.append((0x01C, mant | (exp & 0xFF) << 16))
+        if "idle_limit" in step:
+            writes.append((0x020, int(step["idle_limit"])))
+        if "cover" in step:
+            writes.append((0x024, number(step["cover"])))
+
+        n_log = cfg0 & 3
+        tones = step.get("tone_map")
+        if tones is not None:
+            if tones == "standard":
+                words = stim.map_words(stim.standard_used(n_log))
+            elif tones == "random":
+                words = stim.map_words(stim.random_used(self.rng, n_log, step.get("density", 0.8)))
+            elif tones == "none":
+                words = [0] * 16
+            else:
+                words = [number(w) for w in tones]
+            writes += [(0x100 + 4 * w, words[w]) for w in range(16)]
+        training = step.get("training")
+        if training is not None:
+            if training == "random":
+                words = stim.random_training(self.rng)
+            else:
+                words = [number(w) for w in training]
+            writes += [(0x200 + 4 * w, words[w]) for w in range(32)]
+        return writes
+
+    # Packets
+
+    def packet_samples(self, step, cfg):
+        kind = step.get("kind", "channel")
+        if kind == "railed":
+            return stim.railed(self.rng, cfg)
+        if kind == "noise":
+            return stim.noise_only(self.rng, cfg, step.get("rms", 64.0))
+        chan = step.get("channel", {})
+        response = stim.channel_taps(self.rng, cfg.nrx, cfg.nss, chan.get("taps", 5), cfg.size,
+                                     chan.get("offset", 0), chan.get("extra"))
+        erase = np.zeros((cfg.nsym, 4, cfg.size), dtype=bool)
+        for spec in step.get("erase", []):
+            symbols = spec.get("symbols", list(range(cfg.nsym)))
+            if "fraction" in spec:
+                tones = np.flatnonzero(self.rng.random(cfg.size) < spec["fraction"])
+            else:
+                tones = spec.get("tones", list(range(cfg.size)))
+            for n in symbols:
+                erase[n, spec["antenna"], tones] = True
+        interferers = [(spec["tones"], spec.get("level_db", 20.0)) for spec in step.get("interferers", [])]
+        yi, yq, erase, _ = stim.receive(self.rng, cfg, response, step.get("snr_db", 25.0),
+                                        step.get("backoff", 8.0), interferers, erase)
+        return yi, yq, erase
+
+    def op_packet(self, step):
+        block = self.block
+        cfg = block_model.config_from_registers(block.active)
+        if step.get("size_from_shadow"):
+            cfg = block_model.config_from_registers(block.shadow)
+
+        # a packet that needs a bank waits for one while the sink runs
+        busy = all(b is not None for b in block.banks)
+        if busy and self.sink > 0 and step.get("wait_for_bank", True) and block.in_packet is None:
+            self.wait_out(leave=len(self.pending) - 1)
+        elif busy and self.sink > 0 and block.in_packet is None:
+            raise CaseError("start of packet with no free bank and a running sink")
+
+        yi, yq, erase = self.packet_samples(step, cfg)
+        beat_list = stim.beats(yi, yq, erase)
+        abort = step.get("abort")
+        if abort:
+            where = abort.get("at", "first")
+            position = {"first": 0, "middle": len(beat_list) // 2, "last": len(beat_list) - 1,
+                        "before_last": len(beat_list) - 2}.get(where, where)
+            beat_list, position = stim.tamper(beat_list, abort["cause"], int(position))
+            tail = abort.get("tail", "rest")
+            if tail == "none":
+                beat_list = beat_list[:position + 1]
+            elif isinstance(tail, int):
+                beat_list = beat_list[:position + 1 + tail]
+        if "cut" in step:
+            beat_list = beat_list[:step["cut"]]
+
+        gaps = {gap["after"]: gap["cycles"] for gap in step.get("gaps", [])}
+        during = {item["after"]: item["steps"] for item in step.get("during", [])}
+        latency = step.get("latency")
+        label = step.get("label", "")
+        self.comment("packet %s%s" % (label, "" if not abort else " abort " + abort["cause"]))
+        for index, beat in enumerate(beat_list):
+            if latency and index == len(beat_list) - 1:
+                self.emit("LATSTART")
+            self.beat(*beat)
+            if index in gaps:
+                self.idle(gaps[index])
+            if index in during:
+                self.run(during[index])
+        if latency:
+            self.emit("LATCHECK %d %s" % (latency["limit"], latency["label"]))
+
+    def op_random_packets(self, step):
+        """Back-to-back packets with random configurations and tone maps."""
+        for index in range(step["count"]):
+            n_log = int(self.rng.choice(step.get("n_log", [0, 1])))
+            nsym = int(self.rng.integers(1, 5))
+            nss = int(self.rng.integers(1, nsym + 1))
+            cover = 0x6CA0 if nsym != 3 else self._cover3(nss)
+            cfg = dict(op="config", n_log=n_log, cp_eighth=int(self.rng.integers(0, 2)),
+                       nrx=int(self.rng.integers(1, 5)), nss=nss, nsym=nsym,
+                       niter=int(self.rng.integers(1, 5)), cover=cover,
+                       tone_map="random", density=float(self.rng.uniform(0.3, 1.0)),
+                       training="random", lmin=int(self.rng.integers(1, 5)),
+                       precursor=int(self.rng.integers(0, 4)),
+                       out_scale=int(self.rng.integers(-1, 3)))
+            self.op_config(cfg)
+            packet = dict(op="packet", channel=dict(taps=int(self.rng.choice([5, 8, 12]))),
+                          snr_db=float(self.rng.uniform(5, 30)), label="random %d" % index)
+            self.op_packet(packet)
+            self.collect()
+
+    def _cover3(self, nss):
+        # rows ++-, +-+ and -++ are independent
+        rows = [0b100, 0b010, 0b001]
+        return sum(rows[s] << (4 * s) for s in range(nss))
+
+    def op_end(self, step):
+        self.emit("END")
+
+
+def render_expected(entries):
+    out = []
+    for entry in entries:
+        out.append("PKT %s" % ("REQUIRED" if entry["required"] else "OPTIONAL"))
+        for tuser, tlast, tdata in entry["beats"]:
+            out.append("%04x %d %032x" % (tuser, tlast, tdata))
+        out.append("ENDPKT")
+    return "\n".join(out) + "\n"
+
+
+def generate(case):
+    builds = case.get("builds", ["default"])
+    results = []
+    for build in builds:
+        gen = Generator(case, build)
+        gen.run(case["steps"])
+        if not gen.lines or gen.lines[-1] != "END":
+            gen.emit("END")
+        results.append(("\n".join(gen.lines) + "\n", render_expected(gen.expected)))
+    for build, result in zip(builds[1:], results[1:]):
+        if result != results[0]:
+            raise CaseError("build %s expects other results than build %s" % (build, builds[0]))
+    return results[0]
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+    with open(args.case) as handle:
+        case = json.load(handle)
+    try:
+        script, expected = generate(case)
+    except CaseError as error:
+        print("%s: %s" % (args.case, error), file=sys.stderr)
+        return 1
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "script.txt"), "w") as handle:
+        handle.write(script)
+    with open(os.path.join(args.out, "expected.txt"), "w") as handle:
+        handle.write(expected)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

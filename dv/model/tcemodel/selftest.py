@@ -1,0 +1,211 @@
+"""Self-check of the bit-exact primitives against NumPy and exact arithmetic."""
+
+import itertools
+import math
+import sys
+from fractions import Fraction
+
+import numpy as np
+
+from . import fixed
+
+# Transform error bounds, in output LSB (mantissa units after renormalization).
+# The halves-up rounding of the halving stages leaves a small coherent bias,
+# which is what sets the peak figure.
+MAX_ERROR_LSB = 16.0
+RMS_ERROR_LSB = 2.0
+
+
+class Tally:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+
+    def check(self, ok, label):
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+            print("FAIL", label)
+
+
+def check_helpers(tally):
+    tally.check(fixed.rnd(5, 1) == 3 and fixed.rnd(-5, 1) == -2 and fixed.rnd(7, 0) == 7, "rnd")
+    tally.check(fixed.shift(3, -2) == 12 and fixed.shift(6, 2) == 2, "shift")
+    tally.check(fixed.norm(-1) == 0 and fixed.norm(-32768) == 32767, "norm")
+    values = np.array([0, 1, 2, 3, (1 << 53) - 1, 1 << 53, (1 << 60) - 1, 1 << 60])
+    tally.check(list(fixed.bitlen(values)) == [int(v).bit_length() for v in values], "bitlen array")
+    arr = np.arange(-40, 41)
+    tally.check(np.array_equal(fixed.rnd(arr, 3), [fixed.rnd(int(v), 3) for v in arr]), "rnd array")
+    tally.check(fixed.sat16(40000) == 32767 and fixed.sat16(-40000) == -32768, "sat16")
+    tally.check(all(fixed.RECIP[d] == math.floor(Fraction(65536, d) + Fraction(1, 2))
+                    for d in range(1, 34)), "RECIP table")
+
+
+def check_transform(tally, rng):
+    for n_log in range(4):
+        size = 64 << n_log
+        n = size.bit_length() - 1
+        for inverse in (False, True):
+            for halve in sorted({0, 3, n - 3, n - 1, n}):
+                # keep the worst-case growth inside the 22-bit datapath
+                amplitude = min(32767, int(2 ** 17 / (1.5 * 2 ** (n - halve))))
+                xi = rng.integers(-amplitude, amplitude + 1, (16, size))
+                xq = rng.integers(-amplitude, amplitude + 1, (16, size))
+                e_in = int(rng.integers(-20, 5))
+                yi, yq, e_out = fixed.xform(xi, xq, n_log, inverse, halve, e_in)
+                x = (xi + 1j * xq) * 2.0 ** e_in
+                ref = np.fft.ifft(x, axis=-1) if inverse else np.fft.fft(x, axis=-1)
+                err = ((yi + 1j * yq) * 2.0 ** e_out[:, None] - ref) / 2.0 ** e_out[:, None]
+                peak = np.abs(err).max()
+                rms = np.sqrt(np.mean(np.abs(err) ** 2))
+                label = "xform N=%d %s h=%d peak %.2f rms %.2f LSB" % (
+                    size, "inverse" if inverse else "forward", halve, peak, rms)
+                tally.check(peak <= MAX_ERROR_LSB and rms <= RMS_ERROR_LSB, label)
+
+                # one row alone must give the same result as inside the batch
+                si, sq, se = fixed.xform(xi[3], xq[3], n_log, inverse, halve, e_in)
+                tally.check(np.array_equal(si, yi[3]) and np.array_equal(sq, yq[3]) and se == e_out[3],
+                            label + " batch")
+
+
+def check_transform_special(tally):
+    # zero input, impulse and full-scale corners
+    for n_log in range(4):
+        size = 64 << n_log
+        n = size.bit_length() - 1
+        zero = np.zeros(size, dtype=np.int64)
+        yi, yq, _ = fixed.xform(zero, zero, n_log, True, n, 0)
+        tally.check(not yi.any() and not yq.any(), "zero input N=%d" % size)
+
+        impulse = zero.copy()
+        impulse[0] = 16384
+        yi, yq, e = fixed.xform(impulse, zero, n_log, False, 1, 0)
+        tally.check(np.all(yi * 2.0 ** e == 16384) and not yq.any(), "impulse N=%d" % size)
+
+        rail = np.full(size, -32768, dtype=np.int64)
+        yi, yq, e = fixed.xform(rail, rail, n_log, True, n, 0)
+        expected = np.zeros(size)
+        expected[0] = -32768
+        tally.check(np.allclose(yi * 2.0 ** e, expected, atol=2.0 ** e * 2)
+                    and np.allclose(yq * 2.0 ** e, expected, atol=2.0 ** e * 2),
+                    "rail input N=%d" % size)
+
+
+def check_despread(tally):
+    counts = {}
+    for nsym in range(1, 5):
+        for nss in range(1, nsym + 1):
+            ok_count = 0
+            for bits in itertools.product((0, 1), repeat=nss * nsym):
+                word = 0
+                for s in range(nss):
+                    for n in range(nsym):
+                        word |= bits[s * nsym + n] << (4 * s + n)
+                result = fixed.despread(word, nsym, nss)
+                c = fixed.cover_matrix(word)[:nss, :nsym]
+                rank = np.linalg.matrix_rank(c.astype(float))
+                if nsym == 3:
+                    expect_ok = rank == nss
+                else:
+                    expect_ok = bool(np.all((c @ c.T)[~np.eye(nss, dtype=bool)] == 0))
+                if (result is not None) != expect_ok:
+                    tally.check(False, "cover check nsym=%d nss=%d word=%04x" % (nsym, nss, word))
+                    continue
+                if result is None:
+                    continue
+                ok_count += 1
+                d, scale = result
+                product = [[sum(Fraction(int(d[s, n])) * scale * int(c[t, n]) for n in range(nsym))
+                            for t in range(nss)] for s in range(nss)]
+                identity = all(product[s][t] == (1 if s == t else 0)
+                               for s in range(nss) for t in range(nss))
+                gain = [sum((Fraction(int(d[s, n])) * scale) ** 2 for n in range(nsym))
+                        for s in range(nss)]
+                gain_ok = all(g == fixed.despread_gain(nsym, nss) for g in gain)
+                small = bool(np.all(np.abs(d) <= 2))
+                if not (identity and gain_ok and small):
+                    tally.check(False, "despread nsym=%d nss=%d word=%04x" % (nsym, nss, word))
+            counts[(nsym, nss)] = ok_count
+            tally.check(ok_count > 0, "despread nsym=%d nss=%d (%d covers)" % (nsym, nss, ok_count))
+    tally.check(fixed.despread(0x6CA0, 4, 4) is not None, "reset cover 4x4")
+    factors = {(3, 1): 49152, (3, 2): 21845, (3, 3): 10923, (4, 4): 16384, (4, 1): 65536,
+               (2, 2): 16384, (4, 3): 21845, (1, 1): 16384}
+    tally.check(all(fixed.noise_factor(*key) == value for key, value in factors.items()),
+                "FACT table")
+
+
+def check_interpolation(tally):
+    size = 64
+    known = np.zeros(size, dtype=bool)
+    known[[10, 20]] = True
+    mi = np.zeros(size, dtype=np.int64)
+    mq = np.zeros(size, dtype=np.int64)
+    mi[10], mi[20] = 100, 200
+    mq[10], mq[20] = -50, 50
+    oi, oq = fixed.interpolate(mi, mq, known)
+    tally.check(oi[15] == 150 and oq[15] == 0 and oi[10] == 100 and oi[20] == 200, "linear ramp")
+
+    # wrap through DC: run 21..73, 53 tones, holds over its first 20 and ramps over 32
+    tally.check(oi[21] == 200 and oi[41] == 200 and oi[9] < 200 and oi[9] > 100, "long run hold")
+    tally.check(np.all(np.diff(oi[41:64]) <= 0), "long run ramp")
+
+    one = np.zeros(size, dtype=bool)
+    one[7] = True
+    mi[7] = -123
+    oi, _ = fixed.interpolate(mi, mq, one)
+    tally.check(np.all(oi == -123), "single known tone")
+
+
+def check_noise(tally, rng):
+    for _ in range(200):
+        snoise = int(rng.integers(1, 1 << 40))
+        omega = int(rng.integers(200, 449))
+        known = int(rng.integers(1, 513))
+        n = int(rng.integers(6, 10))
+        e_h = int(rng.integers(-20, 5))
+        mant, exp = fixed.link_sigma2(snoise, omega, known, n, e_h)
+        exact = snoise / omega * 2.0 ** (2 * n) / known * 2.0 ** (2 * e_h)
+        ok = (1 << 15) <= mant < (1 << 16) and abs(mant * 2.0 ** exp / exact - 1) < 2 ** -14
+        if not ok:
+            tally.check(False, "link sigma2 %d %d %d" % (snoise, omega, known))
+            return
+    tally.check(True, "link sigma2 normalized and within 2^-14")
+
+    for nsym, nss in ((4, 4), (3, 2), (3, 3), (2, 1)):
+        sigmas = [(int(rng.integers(1 << 15, 1 << 16)), int(rng.integers(-30, -10))) for _ in range(nss)]
+        mant, exp = fixed.antenna_noise(sigmas, [False] * nss, nsym, nss, 1)
+        exact = sum(m * 2.0 ** e for m, e in sigmas) / nss / float(fixed.despread_gain(nsym, nss)) * 4
+        tally.check(abs(mant * 2.0 ** exp / exact - 1) < 2 ** -10, "antenna noise %d/%d" % (nsym, nss))
+    tally.check(fixed.antenna_noise([(0x8000, 0), (0, 0)], [False, True], 2, 2, 0) == fixed.FLOAT_MAX,
+                "antenna noise NO_TONES")
+
+
+def check_tapdet(tally):
+    size = 64
+    hi = np.zeros(size, dtype=np.int64)
+    hq = np.zeros(size, dtype=np.int64)
+    hi[:5] = [1000, 800, 600, 400, 300]
+    hi[16:60] = 3
+    res = fixed.tapdet(hi, hq, -10, 0, False, 0, 2, 0, 52)
+    tally.check(res["taps"] == 7 and res["flags"] == 0 and res["hit"] == 7, "tapdet short channel")
+    res = fixed.tapdet(np.full(size, 5), hq, -10, 0, False, 0, 3, 0, 52)
+    tally.check(res["taps"] == 3 and res["flags"] == fixed.FLAG_NOISE_ONLY, "tapdet noise only")
+
+
+def main():
+    tally = Tally()
+    rng = np.random.default_rng(20261220)
+    check_helpers(tally)
+    check_transform(tally, rng)
+    check_transform_special(tally)
+    check_despread(tally)
+    check_interpolation(tally)
+    check_noise(tally, rng)
+    check_tapdet(tally)
+    print("%d passed, %d failed" % (tally.passed, tally.failed))
+    return 1 if tally.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
