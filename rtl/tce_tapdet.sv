@@ -1,3 +1,9 @@
+// Tap statistics and tap-count decision on the inverse transform output.
+// An inverse block leaves the engine from tap CP upward and wraps, so the
+// noise region, and with it Emax, is complete before taps 0 to CP - 1 arrive.
+// We therefore scan the three-tap energy as the taps stream past, keep the
+// last hit, and decide a few cycles after the last word. The link noise and
+// the antenna noise variances are formed in the submodules.
 module tce_tapdet
   import tce_pkg::*;
 (
@@ -5,7 +11,10 @@ module tce_tapdet
     input logic i_rst_n,
 
     // Configuration of the PROCESS bank
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the size, window and noise fields of the shared structs are needed here
     input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Engine output, inverse blocks only are used
     input logic                    i_valid,
@@ -13,7 +22,9 @@ module tce_tapdet
     input logic                    i_last,
     input word_t                   i_data,
     input logic       [WORD_W-1:0] i_word,
+    /* verilator lint_off UNUSEDSIGNAL */
     input xform_tag_t              i_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     input exp_t                    i_exp,
 
     // Decision, a few cycles after the last tap
@@ -25,10 +36,381 @@ module tce_tapdet
     output noise_t o_noise,
 
     // Antenna noise variances at the end of a packet
-    input  logic                         i_antenna_start,
-    input  float_t      [   LINKS-1:0] i_link_sigma2,
-    input  logic        [   LINKS-1:0] i_link_no_tones,
-    output logic                         o_antenna_valid,
-    output float_t      [ NRX_MAX-1:0] o_antenna_noise
+    input  logic                 i_antenna_start,
+    input  float_t [  LINKS-1:0] i_link_sigma2,
+    input  logic   [  LINKS-1:0] i_link_no_tones,
+    output logic                 o_antenna_valid,
+    output float_t [NRX_MAX-1:0] o_antenna_noise
 );
+
+  localparam int TONES_W = 10;
+  localparam int TAP_IDX_W = WORD_W + 3;
+  localparam int PAIR_W = POWER_W + 1;
+  localparam int QUAD_W = POWER_W + 2;
+  localparam int E3_W = POWER_W + 2;
+  localparam int ECHO_W = POWER_W + TONES_W;
+  localparam int RATIO_W = NOISE_SUM_W + 8;
+  localparam int STAGES = 6;
+
+  typedef struct packed {
+    logic [LINK_W-1:0]  link;
+    logic [COUNT_W-1:0] known;
+    exp_t               exponent;
+  } block_info_t;
+
+  typedef logic [POWER_W-1:0] power_t;
+
+  function automatic power_t square(input mant_t value);
+    logic signed [POWER_W-1:0] wide;
+    wide = POWER_W'(value);
+    return power_t'(wide * wide);
+  endfunction
+
+  // Packet constants
+  logic [  TONES_W-1:0] tones_r;
+  logic [TAP_IDX_W-1:0] cp_r;
+  logic [   WORD_W-1:0] cp_words_r;
+  logic [  TONES_W-1:0] noise_end_r;
+  logic [  TONES_W-1:0] omega_count_r;
+  logic [          3:0] log_tones_r;
+
+  always_ff @(posedge i_clk) begin
+    tones_r <= TONES_W'(64) << i_cfg.n_log;
+    log_tones_r <= 4'd6 + 4'(i_cfg.n_log);
+    if (i_cfg.cp_eighth) begin
+      cp_r <= TAP_IDX_W'(8) << i_cfg.n_log;
+      cp_words_r <= WORD_W'(1) << i_cfg.n_log;
+    end else begin
+      cp_r <= TAP_IDX_W'(16) << i_cfg.n_log;
+      cp_words_r <= WORD_W'(2) << i_cfg.n_log;
+    end
+    noise_end_r   <= tones_r - TONES_W'(i_cfg.precursor);
+    omega_count_r <= noise_end_r - TONES_W'(cp_r);
+  end
+
+  // Input register, tag and exponent come with the first word
+  logic                     in_valid_r;
+  logic                     in_first_r;
+  logic                     in_last_r;
+  logic                     block_inverse_r;
+  word_t                    in_data_r;
+  logic        [WORD_W-1:0] in_word_r;
+  block_info_t              info_hold_r;
+  block_info_t              info_in;
+  logic                     take;
+
+  assign take = i_valid && (i_first ? i_tag.inverse : block_inverse_r);
+  assign info_in = i_first ?
+      '{link: i_tag.link, known: i_tag.known_count, exponent: i_exp}
+      : info_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+      in_first_r <= 1'b0;
+      in_last_r <= 1'b0;
+      block_inverse_r <= 1'b0;
+    end else begin
+      in_valid_r <= take;
+      in_first_r <= take && i_first;
+      in_last_r  <= take && i_last;
+      if (i_valid && i_first) block_inverse_r <= i_tag.inverse;
+      if (i_valid && i_last) block_inverse_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      in_data_r   <= i_data;
+      in_word_r   <= i_word;
+      info_hold_r <= info_in;
+    end
+  end
+
+  // Word flags and block info down the pipeline
+  logic        [STAGES:1]             valid_r;
+  logic        [STAGES:1]             first_r;
+  logic        [STAGES:1]             last_r;
+  block_info_t [STAGES:1]             info_r;
+  logic        [STAGES:1][WORD_W-1:0] word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      first_r <= '0;
+      last_r  <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-1:1], in_valid_r};
+      first_r <= {first_r[STAGES-1:1], in_first_r && in_valid_r};
+      last_r  <= {last_r[STAGES-1:1], in_last_r && in_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    info_r <= {info_r[STAGES-1:1], info_hold_r};
+    word_r <= {word_r[STAGES-1:1], in_word_r};
+  end
+
+  // Squares and tap regions
+  logic   [LANES-1:0] omega_lane;
+  logic   [LANES-1:0] scan_lane;
+  power_t [LANES-1:0] square_i_1;
+  power_t [LANES-1:0] square_q_1;
+  logic   [LANES-1:0] omega_1;
+  logic   [LANES-1:0] scan_1;
+
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      omega_lane[j] = {in_word_r, 3'(j)} >= cp_r && TONES_W'({in_word_r, 3'(j)}) < noise_end_r;
+      // E3(i) needs i >= 3, and lane j of word w carries i = 8w + j + 1
+      scan_lane[j]  = in_word_r < cp_words_r && (in_word_r != '0 || j >= 2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      square_i_1[j] <= square(in_data_r[j].i);
+      square_q_1[j] <= square(in_data_r[j].q);
+    end
+    omega_1 <= omega_lane;
+    scan_1  <= scan_lane;
+  end
+
+  // Tap power
+  power_t [LANES-1:0] power_2;
+  logic   [LANES-1:0] omega_2;
+  logic   [LANES-1:0] scan_2;
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      power_2[j] <= square_i_1[j] + square_q_1[j];
+    end
+    omega_2 <= omega_1;
+    scan_2  <= scan_1;
+  end
+
+  // Pairs
+  power_t [        1:0]             power_prev_r;
+  power_t [  LANES+1:0]             power_ext;
+  power_t [  LANES-1:0]             power_omega;
+  power_t [LANES/2-1:0]             max_3;
+  logic   [LANES/2-1:0][PAIR_W-1:0] noise_3;
+  logic   [LANES/2-1:0][PAIR_W-1:0] total_3;
+  logic   [  LANES-1:0][PAIR_W-1:0] run2_3;
+  power_t [  LANES-1:0]             power_3;
+  logic   [  LANES-1:0]             scan_3;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[2]) power_prev_r <= power_2[LANES-1:LANES-2];
+  end
+
+  always_comb begin
+    power_ext = {power_2, power_prev_r};
+    for (int j = 0; j < LANES; j++) begin
+      power_omega[j] = omega_2[j] ? power_2[j] : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LANES / 2; k++) begin
+      max_3[k]   <= power_omega[2*k] > power_omega[2*k+1] ? power_omega[2*k] : power_omega[2*k+1];
+      noise_3[k] <= PAIR_W'(power_omega[2*k]) + PAIR_W'(power_omega[2*k+1]);
+      total_3[k] <= PAIR_W'(power_2[2*k]) + PAIR_W'(power_2[2*k+1]);
+    end
+    for (int j = 0; j < LANES; j++) begin
+      run2_3[j] <= PAIR_W'(power_ext[j]) + PAIR_W'(power_ext[j+1]);
+    end
+    power_3 <= power_2;
+    scan_3  <= scan_2;
+  end
+
+  // Quads and three-tap energies
+  power_t [      1:0]             max_4;
+  logic   [      1:0][QUAD_W-1:0] noise_4;
+  logic   [      1:0][QUAD_W-1:0] total_4;
+  logic   [LANES-1:0][  E3_W-1:0] energy3_4;
+  logic   [LANES-1:0]             scan_4;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      max_4[k]   <= max_3[2*k] > max_3[2*k+1] ? max_3[2*k] : max_3[2*k+1];
+      noise_4[k] <= QUAD_W'(noise_3[2*k]) + QUAD_W'(noise_3[2*k+1]);
+      total_4[k] <= QUAD_W'(total_3[2*k]) + QUAD_W'(total_3[2*k+1]);
+    end
+    for (int j = 0; j < LANES; j++) begin
+      energy3_4[j] <= E3_W'(run2_3[j]) + E3_W'(power_3[j]);
+    end
+    scan_4 <= scan_3;
+  end
+
+  // Block accumulators, each taking the last tree level of its word
+  power_t                             max_word;
+  power_t                             emax_r;
+  logic   [NOISE_SUM_W-1:0]           snoise_r;
+  logic   [NOISE_SUM_W-1:0]           stotal_r;
+  logic   [      LANES-1:0][E3_W-1:0] energy3_5;
+  logic   [      LANES-1:0]           scan_5;
+
+  assign max_word = max_4[0] > max_4[1] ? max_4[0] : max_4[1];
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4]) begin
+      if (first_r[4]) begin
+        emax_r   <= max_word;
+        snoise_r <= NOISE_SUM_W'(noise_4[0]) + NOISE_SUM_W'(noise_4[1]);
+        stotal_r <= NOISE_SUM_W'(total_4[0]) + NOISE_SUM_W'(total_4[1]);
+      end else begin
+        if (max_word > emax_r) emax_r <= max_word;
+        snoise_r <= snoise_r + NOISE_SUM_W'(noise_4[0]) + NOISE_SUM_W'(noise_4[1]);
+        stotal_r <= stotal_r + NOISE_SUM_W'(total_4[0]) + NOISE_SUM_W'(total_4[1]);
+      end
+    end
+    energy3_5 <= energy3_4;
+    scan_5 <= scan_4;
+  end
+
+  // Threshold and block figures. A scan word always trails the last noise
+  // word by at least one word, so thresh_r holds the final 3 Emax by the
+  // time the first scan word reaches the compare.
+  logic [       E3_W-1:0] thresh_r;
+  logic [      LANES-1:0] hit_lanes_6;
+  logic [     ECHO_W-1:0] echo_6;
+  logic [    RATIO_W-1:0] ratio_6;
+  logic                   excess_6;
+  logic [NOISE_SUM_W-1:0] snoise_6;
+
+  always_ff @(posedge i_clk) begin
+    thresh_r <= E3_W'(emax_r) + E3_W'({emax_r, 1'b0});
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      hit_lanes_6[j] <= scan_5[j] && energy3_5[j] > thresh_r;
+    end
+    if (valid_r[5] && last_r[5]) begin
+      echo_6   <= emax_r * omega_count_r;
+      ratio_6  <= snoise_r * i_cfg.long_ratio;
+      excess_6 <= {snoise_r, 1'b0} > {1'b0, stotal_r};
+      snoise_6 <= snoise_r;
+    end
+  end
+
+  // Last hit of the block
+  logic                 hit_found_r;
+  logic [TAP_IDX_W-1:0] hit_r;
+  logic                 hit_found_nxt;
+  logic [TAP_IDX_W-1:0] hit_nxt;
+
+  always_comb begin
+    hit_found_nxt = first_r[6] ? 1'b0 : hit_found_r;
+    hit_nxt = hit_r;
+    for (int j = 0; j < LANES; j++) begin
+      if (hit_lanes_6[j]) begin
+        hit_found_nxt = 1'b1;
+        hit_nxt = {word_r[6], 3'(j)} + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_found_r <= 1'b0;
+      hit_r <= '0;
+    end else if (valid_r[6]) begin
+      hit_found_r <= hit_found_nxt;
+      hit_r <= hit_nxt;
+    end
+  end
+
+  // Decision rules in order
+  decision_t decision;
+
+  always_comb begin
+    decision.link  = info_r[6].link;
+    decision.flags = '0;
+    if (i_cfg.long_ratio != '0 && RATIO_W'(echo_6) > ratio_6) begin
+      decision.taps = TAP_W'(cp_r);
+      decision.flags.long_channel = 1'b1;
+    end else if (!hit_found_nxt) begin
+      decision.taps = i_cfg.lmin;
+      decision.flags.noise_only = 1'b1;
+    end else if (hit_nxt == cp_r) begin
+      decision.taps = TAP_W'(cp_r);
+      decision.flags.long_channel = 1'b1;
+    end else if (excess_6) begin
+      decision.taps = TAP_W'(cp_r);
+      decision.flags.excess = 1'b1;
+    end else if (hit_nxt < TAP_IDX_W'(i_cfg.lmin)) begin
+      decision.taps = i_cfg.lmin;
+    end else begin
+      decision.taps = TAP_W'(hit_nxt);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_decision_valid <= 1'b0;
+    end else begin
+      o_decision_valid <= valid_r[6] && last_r[6];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[6] && last_r[6]) o_decision <= decision;
+  end
+
+  // Link noise
+  tce_tapdet_noise u_noise (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_log_tones  (log_tones_r),
+      .i_omega_count(omega_count_r),
+      .i_req_valid  (valid_r[6] && last_r[6]),
+      .i_req_link   (info_r[6].link),
+      .i_req_snoise (snoise_6),
+      .i_req_known  (info_r[6].known),
+      .i_req_exp    (info_r[6].exponent),
+      .o_noise_valid(o_noise_valid),
+      .o_noise      (o_noise)
+  );
+
+  // Antenna noise
+  tce_tapdet_antenna u_antenna (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_nrx_m1       (i_cfg.nrx_m1),
+      .i_nss_m1       (i_cfg.nss_m1),
+      .i_nsym_m1      (i_cfg.nsym_m1),
+      .i_out_scale    (i_cfg.out_scale),
+      .i_start        (i_antenna_start),
+      .i_link_sigma2  (i_link_sigma2),
+      .i_link_no_tones(i_link_no_tones),
+      .o_valid        (o_antenna_valid),
+      .o_noise        (o_antenna_noise)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [TAP_W-1:0] decided_taps;
+
+  assign decided_taps = o_decision.taps;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decision_valid |-> decided_taps >= i_cfg.lmin && TAP_IDX_W'(decided_taps) <= cp_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decision_valid |-> !o_decision.flags.no_tones && $countones(
+      o_decision.flags
+  ) <= 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decision_valid && (o_decision.flags.long_channel || o_decision.flags.excess) |->
+      TAP_IDX_W'(decided_taps) == cp_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decision_valid && o_decision.flags.noise_only |-> decided_taps == i_cfg.lmin);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_first && i_tag.inverse |-> i_tag.known_count != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[6] && hit_found_nxt |-> hit_nxt >= TAP_IDX_W'(3) && hit_nxt <= cp_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_first |-> !block_inverse_r);
+`endif
+
 endmodule
