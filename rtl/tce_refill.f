@@ -1,0 +1,6 @@
+rtl/tce_refill_front.sv
+rtl/tce_refill_interp.sv
+rtl/tce_refill_threshold.sv
+rtl/tce_refill_excise.sv
+rtl/tce_refill_forward.sv
+rtl/tce_refill.sv
