@@ -1,0 +1,4 @@
+rtl/tce_pkg.sv
+-f rtl/tce_tapdet.f
+dv/tb/tce_tb_pkg.sv
+dv/tb/tb_tapdet.sv

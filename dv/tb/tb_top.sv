@@ -1,0 +1,472 @@
+// Top-level testbench that runs one case's script against its expected packets
+/* verilator lint_off PROCASSINIT */
+// Testbench state takes its declared start value before any process runs.
+module tb_top;
+  import tce_pkg::*;
+  import tce_tb_pkg::*;
+
+  parameter int EXCISION_EN = 1;
+  parameter int NUM_BANKS = 2;
+
+  // Clock, reset and cycle count
+  logic clk;
+  logic rst_n = 1'b0;
+  logic [63:0] cycle = '0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Buses
+  logic                  s_tvalid;
+  logic [ S_TDATA_W-1:0] s_tdata;
+  logic [ S_TUSER_W-1:0] s_tuser;
+  logic                  s_tlast;
+  logic                  s_tready;
+  logic                  m_tvalid;
+  logic [ M_TDATA_W-1:0] m_tdata;
+  logic [ M_TUSER_W-1:0] m_tuser;
+  logic                  m_tlast;
+  logic                  m_tready;
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [           3:0] pstrb;
+  logic [           2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
+  logic                  irq;
+
+  /* verilator lint_off UNDRIVEN */
+  // Lint reports the sampled copies of clocking inputs as undriven.
+  clocking cb @(posedge clk);
+    input cycle;
+    input irq;
+  endclocking
+  /* verilator lint_on UNDRIVEN */
+
+  tce_top #(
+      .EXCISION_EN(EXCISION_EN),
+      .NUM_BANKS  (NUM_BANKS)
+  ) u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_s_axis_tvalid(s_tvalid),
+      .i_s_axis_tdata (s_tdata),
+      .i_s_axis_tuser (s_tuser),
+      .i_s_axis_tlast (s_tlast),
+      .o_s_axis_tready(s_tready),
+      .o_m_axis_tvalid(m_tvalid),
+      .o_m_axis_tdata (m_tdata),
+      .o_m_axis_tuser (m_tuser),
+      .o_m_axis_tlast (m_tlast),
+      .i_m_axis_tready(m_tready),
+      .i_apb_psel     (psel),
+      .i_apb_penable  (penable),
+      .i_apb_pwrite   (pwrite),
+      .i_apb_paddr    (paddr),
+      .i_apb_pwdata   (pwdata),
+      .i_apb_pstrb    (pstrb),
+      .i_apb_pprot    (pprot),
+      .o_apb_prdata   (prdata),
+      .o_apb_pready   (pready),
+      .o_apb_pslverr  (pslverr),
+      .o_irq          (irq)
+  );
+
+  bind tce_top tce_tb_sva u_tb_sva (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_s_axis_tvalid(i_s_axis_tvalid),
+      .i_s_axis_tdata (i_s_axis_tdata),
+      .i_s_axis_tuser (i_s_axis_tuser),
+      .i_s_axis_tlast (i_s_axis_tlast),
+      .o_s_axis_tready(o_s_axis_tready),
+      .o_m_axis_tvalid(o_m_axis_tvalid),
+      .o_m_axis_tdata (o_m_axis_tdata),
+      .o_m_axis_tuser (o_m_axis_tuser),
+      .o_m_axis_tlast (o_m_axis_tlast),
+      .i_m_axis_tready(i_m_axis_tready),
+      .i_apb_psel     (i_apb_psel),
+      .i_apb_penable  (i_apb_penable),
+      .i_apb_pwrite   (i_apb_pwrite),
+      .i_apb_paddr    (i_apb_paddr),
+      .i_apb_pwdata   (i_apb_pwdata),
+      .o_apb_prdata   (o_apb_prdata),
+      .o_apb_pready   (o_apb_pready),
+      .o_apb_pslverr  (o_apb_pslverr),
+      .o_irq          (o_irq)
+  );
+
+  // Bus-functional models
+  tce_tb_source u_source (
+      .i_clk   (clk),
+      .i_cycle (cycle),
+      .o_tvalid(s_tvalid),
+      .o_tdata (s_tdata),
+      .o_tuser (s_tuser),
+      .o_tlast (s_tlast),
+      .i_tready(s_tready)
+  );
+
+  tce_tb_sink u_sink (
+      .i_clk   (clk),
+      .o_tready(m_tready)
+  );
+
+  tce_tb_apb u_apb (
+      .i_clk    (clk),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
+  );
+
+  tce_tb_scoreboard u_scoreboard (
+      .i_clk   (clk),
+      .i_cycle (cycle),
+      .i_rst_n (rst_n),
+      .i_tvalid(m_tvalid),
+      .i_tready(m_tready),
+      .i_tdata (m_tdata),
+      .i_tuser (m_tuser),
+      .i_tlast (m_tlast)
+  );
+
+  // Check counts of the script commands
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned watchdog = 2000000;
+  bit finished = 1'b0;
+  bit watchdog_fired = 1'b0;
+
+  function automatic void check(input bit ok, input string text);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", text);
+    end
+  endfunction
+
+  function automatic void finish_run();
+    int unsigned total_passed;
+    int unsigned total_failed;
+    finished = 1'b1;
+    u_scoreboard.report_missing();
+    u_scoreboard.close_dump();
+    total_passed = passed + u_scoreboard.passed;
+    total_failed = failed + u_scoreboard.failed + u_dut.u_tb_sva.failures;
+    $display("beats received %0d, packets received %0d, assertion failures %0d",
+             u_scoreboard.beats_received, u_scoreboard.packets_received, u_dut.u_tb_sva.failures);
+    $display("%0d passed, %0d failed", total_passed, total_failed);
+    if (total_failed != 0 || watchdog_fired) $fatal(1);
+    $finish;
+  endfunction
+
+  // Watchdog
+  always @(cb) begin
+    if (!finished && cb.cycle >= watchdog) begin
+      watchdog_fired = 1'b1;
+      failed++;
+      $display("FAIL watchdog fired at cycle %0d", cb.cycle);
+      finish_run();
+    end
+  end
+
+  // Script commands
+  task automatic do_reset(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(cb);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic do_apbw(input string line);
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] data;
+    logic [3:0] strb;
+    int expected_error;
+    logic error;
+    if (field_count(
+            line
+        ) != 5 || $sscanf(
+            line, "%*s %h %h %h %d", addr, data, strb, expected_error
+        ) != 4) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    u_apb.write(addr, data, strb, error);
+    check(int'(error) == expected_error, $sformatf(
+          "cycle %0d: %s gave PSLVERR %0d", cb.cycle, line, error));
+  endtask
+
+  task automatic do_apbr(input string line);
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] mask;
+    logic [APB_DATA_W-1:0] rdata;
+    int expected_error;
+    logic error;
+    if (field_count(
+            line
+        ) != 5 || $sscanf(
+            line, "%*s %h %h %h %d", addr, data, mask, expected_error
+        ) != 4) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    u_apb.read(addr, rdata, error);
+    check((rdata & mask) == data && int'(error) == expected_error, $sformatf(
+          "cycle %0d: %s read %h with PSLVERR %0d", cb.cycle, line, rdata, error));
+  endtask
+
+  task automatic do_poll(input string line);
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] mask;
+    logic [APB_DATA_W-1:0] rdata;
+    longint unsigned max_cycles;
+    longint unsigned start;
+    logic error;
+    if (field_count(
+            line
+        ) != 5 || $sscanf(
+            line, "%*s %h %h %h %d", addr, data, mask, max_cycles
+        ) != 4) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    start = cb.cycle;
+    forever begin
+      u_apb.read(addr, rdata, error);
+      if ((rdata & mask) == data) begin
+        check(1'b1, "");
+        break;
+      end
+      if (cb.cycle - start >= max_cycles) begin
+        check(1'b0, $sformatf(
+              "cycle %0d: %s timed out, last read %h with PSLVERR %0d", cb.cycle, line, rdata, error
+              ));
+        break;
+      end
+    end
+  endtask
+
+  task automatic do_waitout(input string line);
+    int unsigned packets;
+    longint unsigned max_cycles;
+    longint unsigned start;
+    if (field_count(line) != 3 || $sscanf(line, "%*s %d %d", packets, max_cycles) != 2) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    start = cb.cycle;
+    while (u_scoreboard.packets_received < packets) begin
+      if (cb.cycle - start >= max_cycles) begin
+        failed++;
+        $display("FAIL cycle %0d: %s timed out with %0d packets", cb.cycle, line,
+                 u_scoreboard.packets_received);
+        break;
+      end
+      @(cb);
+    end
+  endtask
+
+  // The latency runs from the marked input handshake to the first cycle in which the
+  // next header beat 0 is valid.
+  task automatic do_latcheck(input string line);
+    string label;
+    longint unsigned limit;
+    longint unsigned latency;
+    bit found;
+    if (field_count(line) != 3 || $sscanf(line, "%*s %d %s", limit, label) != 2) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    if (!u_source.mark_taken && !u_source.mark_armed) begin
+      check(1'b0, $sformatf("%s without LATSTART", line));
+      return;
+    end
+    found = 1'b0;
+    while (!found) begin
+      if (u_source.mark_taken) begin
+        foreach (u_scoreboard.header_cycles[k]) begin
+          if (u_scoreboard.header_cycles[k] > u_source.mark_cycle) begin
+            latency = u_scoreboard.header_cycles[k] - u_source.mark_cycle;
+            found   = 1'b1;
+            break;
+          end
+        end
+      end
+      if (!found) @(cb);
+    end
+    $display("LATENCY %s %0d limit %0d", label, latency, limit);
+    check(latency <= limit, $sformatf("latency %s of %0d cycles is above %0d", label, latency, limit
+          ));
+  endtask
+
+  task automatic do_irq(input string line);
+    int value;
+    if (field_count(line) != 2 || $sscanf(line, "%*s %d", value) != 1) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    @(cb);
+    check(int'(cb.irq) == value, $sformatf(
+          "cycle %0d: o_irq is %0d, expected %0d", cb.cycle, cb.irq, value));
+  endtask
+
+  task automatic run_script(input string path);
+    int fd;
+    int line_number;
+    bit ended;
+    bit first;
+    string line;
+    string command;
+    string tuser_text;
+    string tlast_text;
+    string tdata_text;
+    int count;
+    logic [S_TUSER_W-1:0] tuser;
+    logic [S_TDATA_W-1:0] tdata;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      check(1'b0, $sformatf("cannot open %s", path));
+      return;
+    end
+
+    line_number = 0;
+    ended = 1'b0;
+    first = 1'b1;
+    while (!ended && $fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      line = strip(line);
+      if (line.len() == 0) continue;
+      void'($sscanf(line, "%s", command));
+
+      if (first && command != "RESET") begin
+        $display("NOTE script does not start with RESET, applying 8 reset cycles");
+        u_source.release_bus();
+        u_apb.release_bus();
+        do_reset(8);
+      end
+      first = 1'b0;
+
+      // Idle the buses that this command does not use
+      if (command != "BEAT") u_source.release_bus();
+      if (command != "APBW" && command != "APBR" && command != "POLL") u_apb.release_bus();
+
+      case (command)
+        "RESET": begin
+          if (field_count(line) != 2 || $sscanf(line, "%*s %d", count) != 1 || count < 1)
+            check(1'b0, $sformatf("line %0d: cannot parse '%s'", line_number, line));
+          else do_reset(count);
+        end
+        "BEAT": begin
+          if (field_count(
+                  line
+              ) != 4 || $sscanf(
+                  line, "%*s %s %s %s", tuser_text, tlast_text, tdata_text
+              ) != 3 || !is_hex(
+                  tuser_text, (S_TUSER_W + 3) / 4
+              ) || (tlast_text != "0" && tlast_text != "1") || !is_hex(
+                  tdata_text, S_TDATA_W / 4
+              )) begin
+            check(1'b0, $sformatf("line %0d: cannot parse '%s'", line_number, line));
+          end else begin
+            void'($sscanf(tuser_text, "%h", tuser));
+            void'($sscanf(tdata_text, "%h", tdata));
+            u_source.send(tuser, tlast_text == "1", tdata);
+          end
+        end
+        "IDLE": begin
+          if (field_count(line) != 2 || $sscanf(line, "%*s %d", count) != 1)
+            check(1'b0, $sformatf("line %0d: cannot parse '%s'", line_number, line));
+          else repeat (count) @(cb);
+        end
+        "SINK": begin
+          if (field_count(line) != 2 || $sscanf(line, "%*s %d", count) != 1)
+            check(1'b0, $sformatf("line %0d: cannot parse '%s'", line_number, line));
+          else u_sink.set_percent(count);
+        end
+        "APBW": do_apbw(line);
+        "APBR": do_apbr(line);
+        "POLL": do_poll(line);
+        "WAITOUT": do_waitout(line);
+        "LATSTART": begin
+          if (field_count(line) != 1)
+            check(1'b0, $sformatf("line %0d: cannot parse '%s'", line_number, line));
+          else u_source.arm_mark();
+        end
+        "LATCHECK": do_latcheck(line);
+        "IRQ": do_irq(line);
+        "END": begin
+          if (field_count(line) != 1)
+            check(1'b0, $sformatf("line %0d: cannot parse '%s'", line_number, line));
+          ended = 1'b1;
+        end
+        default: check(1'b0, $sformatf("line %0d: unknown command '%s'", line_number, line));
+      endcase
+    end
+    $fclose(fd);
+
+    if (!ended) begin
+      check(1'b0, $sformatf("%s has no END", path));
+      return;
+    end
+    while (!u_scoreboard.all_required_received()) @(cb);
+    repeat (16) @(cb);
+  endtask
+
+  // Main
+  task automatic run_case();
+    string case_dir;
+    string dump_path;
+    int unsigned seed;
+    bit loaded;
+
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      check(1'b0, "no +case=<dir>");
+      return;
+    end
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    u_source.set_seed(seed);
+    u_sink.set_seed(seed);
+    u_apb.set_seed(seed);
+    if ($value$plusargs("dump=%s", dump_path)) u_scoreboard.open_dump(dump_path);
+
+    $display("case %s, seed %0d, EXCISION_EN %0d, NUM_BANKS %0d, watchdog %0d", case_dir, seed,
+             EXCISION_EN, NUM_BANKS, watchdog);
+    u_scoreboard.load({case_dir, "/expected.txt"}, loaded);
+    if (!loaded) begin
+      check(1'b0, "expected packets not loaded");
+      return;
+    end
+    $display("%0d expected packets", u_scoreboard.packet_required.size());
+
+    run_script({case_dir, "/script.txt"});
+  endtask
+
+  initial begin
+    run_case();
+    finish_run();
+  end
+
+endmodule

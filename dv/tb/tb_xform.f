@@ -1,0 +1,5 @@
+rtl/tce_pkg.sv
+rtl/tce_rf_2p.sv
+-f rtl/tce_xform.f
+dv/tb/tce_tb_pkg.sv
+dv/tb/tb_xform.sv
