@@ -167,8 +167,9 @@ flags, exponents, sigma2, excised count) and drives ``tce_refill`` with jobs.
      - a forward block of the windowed taps
 
 A job is accepted by the valid and ready handshake of its channel. Refill
-sends blocks to the engine in the order their jobs were accepted and never
-overlaps two blocks. It should prefetch, so that a block can follow the
+sends blocks to the engine in the order their jobs were accepted, the LS
+channel's first when both are accepted in one cycle, and never overlaps two
+blocks. It should prefetch, so that a block can follow the
 previous one with no gap. An excision pass can run while a forward feed
 runs, because they share neither the LS port nor a slot.
 

@@ -172,7 +172,8 @@ Sample (a, t) is antenna a and tone k + t, for a = 0..3 and t = 0..1.
      - the front end marks sample (a, t) unreliable
 
 A packet is Nsym training symbols, in order, each sent as N/2 beats with tone
-index 0, 2, ..., N - 2. It therefore has Nsym * N / 2 beats. The first beat
+index 0, 2, ..., N - 2. Tone-map and training bits of tones at or above N are
+ignored, and the header's count of used tones counts tones below N only. It therefore has Nsym * N / 2 beats. The first beat
 has the start-of-packet bit and the last beat has TLAST. Tones are in FFT bin
 order, so tone 0 is DC. Every tone of every symbol is sent, used or not.
 Samples of antennas a >= Nrx are ignored. ``o_s_axis_tready`` is high
@@ -518,6 +519,12 @@ is written. A clear and an event at the same edge leave the counter at zero.
 The packet counters from ``CNT_SAT`` on are updated at the TLAST handshake of
 the output packet. The cause counters are updated at the abort or drop.
 
+A read returns the values the registers hold at the start of its access
+phase. An input beat accepted at rising edge t, or an output handshake at
+edge t, shows in the counters, ``LAST_CAUSE``, ``SEQ``, ``IRQ_STATUS`` and
+``o_irq`` from edge t + 4 on, so a read whose setup phase starts four cycles
+after the edge sees it.
+
 Cause codes are STREAMS 1, TONE_GAP 2, TONE_DUP 3, EARLY_LAST 4, MISSING_LAST
 5, TRUNCATED 6 and NO_BANK 7.
 
@@ -695,7 +702,8 @@ larger of sigma2 and ``SIGMA2_FLOOR``, compared by value. When F is zero the
 pass excises nothing. Otherwise, at the exponent ``e_X = max(e_LS, e_W)``,
 every known tone has
 
-* ``dI = m_LS.I - m_W.I`` and ``dQ = m_LS.Q - m_W.Q``, both carried to e_X,
+* ``dI = m_LS.I - m_W.I`` and ``dQ = m_LS.Q - m_W.Q``, with m_LS taken at
+  e_X straight from V (one rounding) and m_W carried to e_X,
 * ``D = dI^2 + dQ^2``,
 * ``T = shift(BETA * F.mantissa, 2 e_X + 8 - F.exponent)``, clamped to
   2^40 - 1,
@@ -714,7 +722,8 @@ The feed works at exponent e_F and sends 16-bit mantissas.
   excised a tone: e_F = e_LS. Known tones take m_LS. Unknown tones are
   interpolated from the known tones as below.
 * Refill feed, in every other iteration: e_F = max(e_LS, e_W). Known tones
-  take m_LS at e_F and unknown tones take m_W carried to e_F.
+  take m_LS at e_F, formed straight from V, and unknown tones take m_W
+  carried to e_F.
 
 Interpolation with R = 32: the known tones are taken cyclically, so the
 previous known tone of an unknown tone k is a (possibly a - N, the last known

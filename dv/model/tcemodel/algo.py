@@ -58,7 +58,9 @@ class Config:
 
 # Bit-accurate link
 
-def run_link_fixed(ls_i, ls_q, e_ls, known, cfg, excision_en=True):
+def run_link_fixed(ls_vi, ls_vq, e_ls, known, cfg, excision_en=True):
+    ls_i = fixed.ls_mantissa(ls_vi, e_ls)
+    ls_q = fixed.ls_mantissa(ls_vq, e_ls)
     size, n, cp, precursor = cfg.size, cfg.n, cfg.cp, cfg.precursor
     known = np.asarray(known, dtype=bool).copy()
     count = int(known.sum())
@@ -87,14 +89,15 @@ def run_link_fixed(ls_i, ls_q, e_ls, known, cfg, excision_en=True):
         if iteration > 1 and excision_on:
             level = sigma2 if fixed.float_greater(sigma2, cfg.sigma2_floor) else cfg.sigma2_floor
             if level[0] != 0:
-                mask = fixed.excise(ls_i, ls_q, e_ls, w_i, w_q, e_w, known, cfg.beta, level)
+                mask = fixed.excise(ls_vi, ls_vq, e_ls, w_i, w_q, e_w, known, cfg.beta, level)
                 removed = int(mask.sum())
                 known &= ~mask
                 count -= removed
                 excised += removed
                 step["removed"] = removed
                 if count == 0:
-                    result["excised"] = excised
+                    result.update(taps=cfg.lmin, flags=fixed.FLAG_NO_TONES, sigma2=fixed.FLOAT_MAX,
+                                  excised=excised)
                     trace.append(step)
                     return result
                 if removed:
@@ -106,8 +109,8 @@ def run_link_fixed(ls_i, ls_q, e_ls, known, cfg, excision_en=True):
             f_i, f_q = fixed.interpolate(ls_i, ls_q, known)
         else:
             e_f = max(e_ls, e_w)
-            f_i = np.where(known, fixed.carry(ls_i, e_ls, e_f), fixed.carry(w_i, e_w, e_f))
-            f_q = np.where(known, fixed.carry(ls_q, e_ls, e_f), fixed.carry(w_q, e_w, e_f))
+            f_i = np.where(known, fixed.ls_mantissa(ls_vi, e_f), fixed.carry(w_i, e_w, e_f))
+            f_q = np.where(known, fixed.ls_mantissa(ls_vq, e_f), fixed.carry(w_q, e_w, e_f))
 
         h_i, h_q, e_h = fixed.xform(f_i, f_q, cfg.n_log, True, n, e_f)
         decision = fixed.tapdet(h_i, h_q, e_h, cfg.n_log, cfg.cp_eighth, precursor, cfg.lmin,
@@ -180,7 +183,8 @@ def run_link_double(h_ls, known, cfg, excision_en=True):
                 count -= removed
                 excised += removed
                 if count == 0:
-                    result["excised"] = excised
+                    result.update(taps=cfg.lmin, flags=fixed.FLAG_NO_TONES, sigma2=math.inf,
+                                  excised=excised, response=np.zeros(size, dtype=complex))
                     return result
                 if removed:
                     remaining = min(max(remaining, cfg.niter - 1), 2 * cfg.niter - iteration)
@@ -281,9 +285,9 @@ def estimate_packet(cfg, yi, yq, erase, excision_en=True, double=False):
                 link = run_link_double(h_ls, known, cfg, excision_en)
                 link["h_ls"] = h_ls
             else:
-                ls_i = fixed.ls_mantissa(fixed.ls_value(sum_i, scale), e_ls)
-                ls_q = fixed.ls_mantissa(fixed.ls_value(sum_q, scale), e_ls)
-                link = run_link_fixed(ls_i, ls_q, e_ls, known, cfg, excision_en)
+                ls_vi = fixed.ls_value(sum_i, scale)
+                ls_vq = fixed.ls_value(sum_q, scale)
+                link = run_link_fixed(ls_vi, ls_vq, e_ls, known, cfg, excision_en)
                 out_i, out_q, saturated = fixed.output_samples(link["mi"], link["mq"], link["e_w"],
                                                                 cfg.out_scale)
                 link.update(out_i=out_i, out_q=out_q, out_saturated=saturated, e_ls=e_ls)

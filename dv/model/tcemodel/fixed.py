@@ -444,11 +444,15 @@ def excision_threshold(beta, level, e_x):
     return min(shift(beta * mant, 2 * e_x + 8 - exp), (1 << 40) - 1)
 
 
-def excise(ls_i, ls_q, e_ls, w_i, w_q, e_w, known, beta, level):
-    """Tones that the excision pass removes, for a non-zero level F."""
+def excise(ls_vi, ls_vq, e_ls, w_i, w_q, e_w, known, beta, level):
+    """Tones that the excision pass removes, for a non-zero level F.
+
+    ls_vi and ls_vq are the LS values V with 16 fraction bits, taken to e_X in
+    one rounding.
+    """
     e_x = max(e_ls, e_w)
-    di = carry(ls_i, e_ls, e_x) - carry(w_i, e_w, e_x)
-    dq = carry(ls_q, e_ls, e_x) - carry(w_q, e_w, e_x)
+    di = ls_mantissa(ls_vi, e_x) - carry(w_i, e_w, e_x)
+    dq = ls_mantissa(ls_vq, e_x) - carry(w_q, e_w, e_x)
     distance = di * di + dq * dq
     return np.asarray(known, dtype=bool) & (distance > excision_threshold(beta, level, e_x))
 

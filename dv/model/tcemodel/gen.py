@@ -26,6 +26,7 @@ for _i, _name in enumerate(block_model.COUNTER_NAMES):
 
 PACKET_COUNTERS = range(0x060, 0x078, 4)
 IDLE_GUARD = 4
+SETTLE_CYCLES = 4
 
 
 class CaseError(Exception):
@@ -57,6 +58,11 @@ class Generator:
     def emit(self, line):
         self.lines.append(line)
 
+    def settle(self):
+        """Lets an input beat's events reach the registers before a read or an IRQ check."""
+        if self.lines and self.lines[-1].startswith("BEAT"):
+            self.idle(SETTLE_CYCLES)
+
     def comment(self, text):
         self.emit("# " + text)
 
@@ -70,6 +76,7 @@ class Generator:
 
     def apb_read(self, addr):
         addr &= 0xFFC
+        self.settle()
         if addr == 0x00C:
             status = self.block.status_known()
             if status is None:
@@ -184,6 +191,7 @@ class Generator:
         self.wait_out(step.get("leave", 0), step.get("max_cycles"))
 
     def op_irq(self, step):
+        self.settle()
         if self.pending and self.sink > 0 and self.block.irq_enable & 9:
             raise CaseError("IRQ check while DONE may still change")
         self.emit("IRQ %d" % self.block.irq())
