@@ -214,8 +214,9 @@ in ``CNT_STRAY`` and sets the STRAY status bit. Discarded beats of an aborted
 or dropped packet are not counted as stray.
 
 Recovery takes no cycles. The beat after an aborting beat can start a packet.
-A start of packet that truncates its predecessor frees that bank and claims it
-again at once, so it never finds itself without a bank because of the packet
+A start of packet that truncates its predecessor frees that bank in the same
+cycle, and then claims the lowest-numbered FREE bank, counting the one just
+freed. It therefore never finds itself without a bank because of the packet
 it truncated. The sequence number grows by one at every bank claim, so a
 truncated packet and an aborted one each use a number.
 

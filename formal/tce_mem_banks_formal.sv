@@ -1,0 +1,203 @@
+// Formal harness for the bank state machine
+module tce_mem_banks_formal
+  import tce_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input logic  i_claim,
+    input bank_t i_claim_bank,
+    input logic  i_abort,
+    input bank_t i_abort_bank,
+    input logic  i_queue,
+    input bank_t i_queue_bank,
+    input logic  i_process_start,
+    input logic  i_process_done,
+    input logic  i_drain_start,
+    input logic  i_release
+);
+
+  localparam int NUM_BANKS = 2;
+  localparam int AGE_W = 6;
+  localparam int INGEST_MAX = 8;
+  localparam int START_MAX = 4;
+  localparam int PROCESS_MAX = 8;
+
+  // Progress bound in cycles from a claim to FREE or READY. The worst case is
+  // the bank's own ingest, then the other bank's start and processing, then its
+  // own. The proof is unbounded (pdr), so the bound holds on every trace.
+  localparam int DONE_MAX = INGEST_MAX + 2 * (START_MAX + PROCESS_MAX) + 2;
+
+  bank_state_e [NUM_BANKS-1:0]       bank_state;
+  logic        [NUM_BANKS-1:0][15:0] bank_seq;
+  logic        [         15:0]       next_seq;
+  logic                              queued_valid;
+  bank_t                             queued_bank;
+  logic                              ready_valid;
+  bank_t                             ready_bank;
+  bank_t                             process_bank;
+  bank_t                             drain_bank;
+
+  tce_mem_banks u_banks (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_claim        (i_claim),
+      .i_claim_bank   (i_claim_bank),
+      .i_abort        (i_abort),
+      .i_abort_bank   (i_abort_bank),
+      .i_queue        (i_queue),
+      .i_queue_bank   (i_queue_bank),
+      .i_process_start(i_process_start),
+      .i_process_done (i_process_done),
+      .i_drain_start  (i_drain_start),
+      .i_release      (i_release),
+      .o_bank_state   (bank_state),
+      .o_bank_seq     (bank_seq),
+      .o_next_seq     (next_seq),
+      .o_queued_valid (queued_valid),
+      .o_queued_bank  (queued_bank),
+      .o_ready_valid  (ready_valid),
+      .o_ready_bank   (ready_bank),
+      .o_process_bank (process_bank),
+      .o_drain_bank   (drain_bank)
+  );
+
+  // Reset in the first cycle, from an arbitrary state
+  logic started_r = 1'b0;
+  logic checking_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r  <= 1'b1;
+    checking_r <= started_r && i_rst_n;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // State summaries
+  logic [NUM_BANKS-1:0] is_ingest;
+  logic [NUM_BANKS-1:0] is_queued;
+  logic [NUM_BANKS-1:0] is_process;
+  logic [NUM_BANKS-1:0] is_ready;
+  logic [NUM_BANKS-1:0] is_drain;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      is_ingest[b]  = bank_state[b] == BANK_INGEST;
+      is_queued[b]  = bank_state[b] == BANK_QUEUED;
+      is_process[b] = bank_state[b] == BANK_PROCESS;
+      is_ready[b]   = bank_state[b] == BANK_READY;
+      is_drain[b]   = bank_state[b] == BANK_DRAIN;
+    end
+  end
+
+  // Legal pulses
+  always_comb begin
+    if (i_rst_n) begin
+      assume (!i_claim || bank_state[i_claim_bank] == BANK_FREE
+              || (is_ingest[i_claim_bank] && i_abort && i_abort_bank == i_claim_bank));
+      assume (!i_abort || is_ingest[i_abort_bank]);
+      assume (!i_queue || (is_ingest[i_queue_bank] && !(i_abort && i_abort_bank == i_queue_bank)
+              && !(i_claim && i_claim_bank == i_queue_bank)));
+      assume (!i_process_start || (queued_valid && is_process == '0));
+      assume (!i_process_done || is_process != '0);
+      assume (!i_drain_start || (ready_valid && is_drain == '0));
+      assume (!i_release || is_drain != '0);
+    end
+  end
+
+  // Fair environment. Ingest ends a packet within INGEST_MAX cycles, and seq
+  // starts a waiting bank within START_MAX cycles and finishes it within
+  // PROCESS_MAX. The drain side stays free, since READY already counts as done.
+  logic [NUM_BANKS-1:0][AGE_W-1:0] ingest_age_r;
+  logic [NUM_BANKS-1:0][AGE_W-1:0] packet_age_r;
+  logic [AGE_W-1:0] start_wait_r;
+  logic [AGE_W-1:0] process_age_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!i_rst_n || (i_claim && i_claim_bank == bank_t'(b)) || !is_ingest[b]) begin
+        ingest_age_r[b] <= '0;
+      end else begin
+        ingest_age_r[b] <= ingest_age_r[b] + AGE_W'(1);
+      end
+
+      // Cycles since the claim of the packet in this bank, until FREE or READY
+      if (!i_rst_n || (i_claim && i_claim_bank == bank_t'(b))) begin
+        packet_age_r[b] <= '0;
+      end else if (bank_state[b] == BANK_FREE || is_ready[b] || is_drain[b]) begin
+        packet_age_r[b] <= '0;
+      end else if (packet_age_r[b] != '1) begin
+        packet_age_r[b] <= packet_age_r[b] + AGE_W'(1);
+      end
+    end
+
+    if (!i_rst_n || !queued_valid || is_process != '0 || i_process_start) begin
+      start_wait_r <= '0;
+    end else begin
+      start_wait_r <= start_wait_r + AGE_W'(1);
+    end
+
+    if (!i_rst_n || is_process == '0 || i_process_done) begin
+      process_age_r <= '0;
+    end else begin
+      process_age_r <= process_age_r + AGE_W'(1);
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        assume (ingest_age_r[b] < AGE_W'(INGEST_MAX));
+      end
+      assume (start_wait_r < AGE_W'(START_MAX));
+      assume (process_age_r < AGE_W'(PROCESS_MAX));
+    end
+  end
+
+  // Previous cycle, for the transition checks
+  bank_state_e [NUM_BANKS-1:0] state_past_r;
+  logic        [NUM_BANKS-1:0] claimed_r;
+  logic        [NUM_BANKS-1:0] aborted_r;
+
+  always_ff @(posedge i_clk) begin
+    state_past_r <= bank_state;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      claimed_r[b] <= i_claim && i_claim_bank == bank_t'(b);
+      aborted_r[b] <= i_abort && i_abort_bank == bank_t'(b);
+    end
+  end
+
+  // Ownership and progress
+  always_ff @(posedge i_clk) begin
+    if (checking_r && i_rst_n) begin
+      assert ((is_process & (is_process - 1'b1)) == '0);
+      assert ((is_drain & (is_drain - 1'b1)) == '0);
+      assert (is_process == '0 || is_process[process_bank]);
+      assert (is_drain == '0 || is_drain[drain_bank]);
+      assert (!queued_valid || is_queued[queued_bank]);
+      assert (!ready_valid || is_ready[ready_bank]);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        assert (bank_state[b] <= BANK_DRAIN);
+        assert (packet_age_r[b] < AGE_W'(DONE_MAX));
+
+        // A claim wins over an abort of the same bank
+        assert (!claimed_r[b] || is_ingest[b]);
+        assert (!aborted_r[b] || claimed_r[b] || bank_state[b] == BANK_FREE);
+
+        // Legal transitions
+        case (state_past_r[b])
+          BANK_FREE: assert (bank_state[b] == BANK_FREE || is_ingest[b]);
+          BANK_INGEST: assert (is_ingest[b] || bank_state[b] == BANK_FREE || is_queued[b]);
+          BANK_QUEUED: assert (is_queued[b] || is_process[b]);
+          BANK_PROCESS: assert (is_process[b] || is_ready[b]);
+          BANK_READY: assert (is_ready[b] || is_drain[b]);
+          default: assert (is_drain[b] || bank_state[b] == BANK_FREE);
+        endcase
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/tce_ingest_cover.sv
+rtl/tce_ingest_ls.sv
+rtl/tce_ingest.sv

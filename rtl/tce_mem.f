@@ -1,0 +1,2 @@
+rtl/tce_mem_banks.sv
+rtl/tce_mem.sv
