@@ -1,0 +1,1 @@
+rtl/tce_seq.sv
