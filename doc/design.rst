@@ -144,7 +144,10 @@ Jobs
 ----
 
 ``tce_seq`` keeps a record per link (iteration, slot, K, last known tone, L,
-flags, exponents, sigma2, excised count) and drives ``tce_refill`` with jobs.
+flags, exponents, sigma2, excision level, excised count) and drives
+``tce_refill`` with jobs. The excision level is the larger of sigma2 and the
+signal level of the last inverse transform, and an excision job carries it in
+``job.sigma2``.
 
 .. list-table::
    :header-rows: 1
@@ -187,7 +190,8 @@ For each link with K > 0, in iteration i:
 2. The inverse feed, interpolating in iteration 1 and after a pass that
    excised, and refilling otherwise.
 3. The engine output goes to the link's slot and to tapdet, which returns the
-   decision a few cycles after the last tap and the noise after the divider.
+   decision a few cycles after the last tap, and the noise with the signal
+   level after the divider.
 4. The forward feed reads the window from the slot.
 5. The engine output goes back to the slot, or to the estimate in the last
    iteration.

@@ -698,9 +698,10 @@ Excision pass
 ~~~~~~~~~~~~~
 
 The pass runs in iteration i > 1 when ``EXCISION_EN`` = 1 and ``BETA`` is not
-zero. Let sigma2 be the link's noise from the previous iteration and F the
-larger of sigma2 and ``SIGMA2_FLOOR``, compared by value. When F is zero the
-pass excises nothing. Otherwise, at the exponent ``e_X = max(e_LS, e_W)``,
+zero. Let sigma2 and the signal level be the link's values from the previous
+iteration, and F the largest of sigma2, the signal level and
+``SIGMA2_FLOOR``, compared by value. When F is zero the pass excises
+nothing. Otherwise, at the exponent ``e_X = max(e_LS, e_W)``,
 every known tone has
 
 * ``dI = m_LS.I - m_W.I`` and ``dQ = m_LS.Q - m_W.Q``, with m_LS taken at
@@ -828,6 +829,14 @@ floating value:
   mantissa is q and ``x = 0``.
 * The exponent is ``ls - ld - 16 + x + 2n + 2 e_h``. An exponent above 127
   gives the largest value, and one below -128 gives zero.
+
+The same transform gives the link's signal level, Sin / 4 per tone, which
+keeps the excision threshold above the estimate's own model error at high
+SNR. It is zero when Sin = 0. Otherwise, with ``ls = bitlen(Sin)``, its
+mantissa is ``floor(Sin * 2^(16 - ls))`` and its exponent ``ls - 18 + 2
+e_h``, clamped as for sigma2. Note that Sin holds the channel taps, whose
+power sum equals the mean power per tone because the inverse transform
+carries the 1/N factor.
 
 Window and forward transform
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

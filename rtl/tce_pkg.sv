@@ -230,6 +230,7 @@ package tce_pkg;
   typedef struct packed {
     logic [LINK_W-1:0] link;
     float_t sigma2;
+    float_t level;
   } noise_t;
 
   // Helpers

@@ -107,6 +107,7 @@ module tce_seq
     logic [TAP_W-1:0]   taps;
     link_flags_t        flags;
     float_t             sigma2;
+    float_t             excise_level;
     logic [COUNT_W-1:0] excised;
     logic [1:0]         noise_pending;
     logic               inverse_out;
@@ -251,7 +252,7 @@ module tce_seq
     job.last_known = rec.last_known;
     job.max_raw = max_raw;
     job.slot_exp = kind == JOB_FFT ? rec.tap_exp : rec.est_exp;
-    job.sigma2 = rec.sigma2;
+    job.sigma2 = kind == JOB_EXCISE ? rec.excise_level : rec.sigma2;
     job.taps = rec.taps;
     return job;
   endfunction
@@ -322,6 +323,21 @@ module tce_seq
     extended = {1'b0, extension_floor} > extension_cap ? extension_cap[ITER_W-1:0] :
         extension_floor;
   end
+
+  // Unsigned floating compare, zero below every other value
+  function automatic logic float_greater(input float_t a, input float_t b);
+    return a.mant != '0 && (b.mant == '0 ||
+        {~a.exp[EXP_W-1], a.exp[EXP_W-2:0], a.mant} > {~b.exp[EXP_W-1], b.exp[EXP_W-2:0], b.mant});
+  endfunction
+
+  // The excision pass compares against the larger of sigma2 and the signal
+  // level. Refill adds SIGMA2_FLOOR itself, and the antenna step keeps using
+  // the plain sigma2.
+  float_t noise_excise_level;
+
+  assign noise_excise_level = float_greater(
+      i_noise.level, i_noise.sigma2
+  ) ? i_noise.level : i_noise.sigma2;
 
   // Link records
   function automatic link_rec_t finish_empty(input link_rec_t rec, input logic [TAP_W-1:0] lmin);
@@ -428,6 +444,7 @@ module tce_seq
       end
       if (i_noise_valid && i_noise.link == LINK_W'(l)) begin
         rec.sigma2 = i_noise.sigma2;
+        rec.excise_level = noise_excise_level;
       end
       rec.noise_pending = rec.noise_pending +
           2'(out_first && out_inverse && out_link == LINK_W'(l)) -
@@ -638,6 +655,13 @@ module tce_seq
         link_r[l].phase == LINK_DONE && !link_r[l].flags.no_tones |->
         link_r[l].remaining == '0);
   end
+
+  // Excision jobs carry the excision level
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ls_job_valid && o_ls_job.kind == JOB_EXCISE |->
+      !float_greater(
+      link_r[o_ls_job.link].sigma2, o_ls_job.sigma2
+  ) && o_ls_job.sigma2 == link_r[o_ls_job.link].excise_level);
 
   // Job fields follow the link record
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,8 +2,8 @@
 // An inverse block leaves the engine from tap CP upward and wraps, so the
 // noise region, and with it Emax, is complete before taps 0 to CP - 1 arrive.
 // We therefore scan the three-tap energy as the taps stream past, keep the
-// last hit, and decide a few cycles after the last word. The link noise and
-// the antenna noise variances are formed in the submodules.
+// last hit, and decide a few cycles after the last word. The link noise, the
+// signal level and the antenna noise variances are formed in the submodules.
 module tce_tapdet
   import tce_pkg::*;
 (
@@ -31,7 +31,7 @@ module tce_tapdet
     output logic      o_decision_valid,
     output decision_t o_decision,
 
-    // Noise of the link, within 18 cycles of the divider starting
+    // Noise and signal level of the link, within 18 cycles of the divider starting
     output logic   o_noise_valid,
     output noise_t o_noise,
 
@@ -278,6 +278,7 @@ module tce_tapdet
   logic [    RATIO_W-1:0] ratio_6;
   logic                   excess_6;
   logic [NOISE_SUM_W-1:0] snoise_6;
+  logic [NOISE_SUM_W-1:0] sin_6;
 
   always_ff @(posedge i_clk) begin
     thresh_r <= E3_W'(emax_r) + E3_W'({emax_r, 1'b0});
@@ -292,6 +293,7 @@ module tce_tapdet
       ratio_6  <= snoise_r * i_cfg.long_ratio;
       excess_6 <= {snoise_r, 1'b0} > {1'b0, stotal_r};
       snoise_6 <= snoise_r;
+      sin_6    <= stotal_r - snoise_r;
     end
   end
 
@@ -368,6 +370,7 @@ module tce_tapdet
       .i_req_valid  (valid_r[6] && last_r[6]),
       .i_req_link   (info_r[6].link),
       .i_req_snoise (snoise_6),
+      .i_req_sin    (sin_6),
       .i_req_known  (info_r[6].known),
       .i_req_exp    (info_r[6].exponent),
       .o_noise_valid(o_noise_valid),
@@ -411,6 +414,8 @@ module tce_tapdet
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[6] && hit_found_nxt |-> hit_nxt >= TAP_IDX_W'(3) && hit_nxt <= cp_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_first |-> !block_inverse_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[5] && last_r[5] |-> stotal_r >= snoise_r);
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
-// Noise per tone of each inverse transform, as an unsigned floating value.
-// Both operands are normalized on the way in, requests wait in a small FIFO
-// in front of the divider, and results leave in request order. A burst of
-// inverse blocks can arrive every N/8 cycles, faster than one division.
+// Noise per tone and signal level of each inverse transform, as unsigned
+// floating values. Both divider operands are normalized on the way in,
+// requests wait in a small FIFO in front of the divider, and results leave in
+// request order. The signal level needs no division, so it is formed on the
+// way in and rides in the FIFO beside its request.
 module tce_tapdet_noise
   import tce_pkg::*;
 #(
@@ -16,6 +17,7 @@ module tce_tapdet_noise
     input logic                   i_req_valid,
     input logic [     LINK_W-1:0] i_req_link,
     input logic [NOISE_SUM_W-1:0] i_req_snoise,
+    input logic [NOISE_SUM_W-1:0] i_req_sin,
     input logic [    COUNT_W-1:0] i_req_known,
     input exp_t                   i_req_exp,
 
@@ -41,6 +43,7 @@ module tce_tapdet_noise
     logic [DN_W-1:0]   dn;
     exp_sum_t          exp_part;
     logic              zero;
+    float_t            level;
   } request_t;
 
   function automatic logic [LEN_W-1:0] bitlen(input logic [NOISE_SUM_W-1:0] value);
@@ -57,6 +60,9 @@ module tce_tapdet_noise
   logic     [      LEN_W-1:0] len_sn_1;
   logic     [           19:0] dn_1;
   exp_sum_t                   exp_1;
+  logic     [NOISE_SUM_W-1:0] sin_1;
+  logic     [      LEN_W-1:0] len_sin_1;
+  exp_sum_t                   level_exp_1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -73,6 +79,9 @@ module tce_tapdet_noise
       len_sn_1 <= bitlen(i_req_snoise);
       dn_1 <= i_omega_count * i_req_known;
       exp_1 <= EXP_SUM_W'(i_log_tones) * 2 + EXP_SUM_W'(i_req_exp) * 2 - EXP_SUM_W'(16);
+      sin_1 <= i_req_sin;
+      len_sin_1 <= bitlen(i_req_sin);
+      level_exp_1 <= EXP_SUM_W'(i_req_exp) * 2 - EXP_SUM_W'(18);
     end
   end
 
@@ -84,13 +93,35 @@ module tce_tapdet_noise
   logic     [  DN_W-1:0] dn_2;
   logic     [ LEN_W-1:0] len_dn_2;
   exp_sum_t              exp_2;
+  float_t                level_2;
   logic     [  SN_W-1:0] sn_norm;
+  logic     [MANT_W-1:0] level_mant;
+  exp_sum_t              level_exp;
+  float_t                level;
 
   always_comb begin
     if (len_sn_1 > LEN_W'(SN_W)) begin
       sn_norm = SN_W'(snoise_1 >> (len_sn_1 - LEN_W'(SN_W)));
     end else begin
       sn_norm = SN_W'(snoise_1 << (LEN_W'(SN_W) - len_sn_1));
+    end
+  end
+
+  // Signal level, Sin / 4 with the mantissa truncated to 16 bits
+  always_comb begin
+    if (len_sin_1 > LEN_W'(MANT_W)) begin
+      level_mant = MANT_W'(sin_1 >> (len_sin_1 - LEN_W'(MANT_W)));
+    end else begin
+      level_mant = MANT_W'(sin_1 << (LEN_W'(MANT_W) - len_sin_1));
+    end
+    level_exp = level_exp_1 + EXP_SUM_W'(len_sin_1);
+
+    if (len_sin_1 == '0 || level_exp < EXP_LOW) begin
+      level = FLOAT_ZERO;
+    end else if (level_exp > EXP_HIGH) begin
+      level = FLOAT_MAX;
+    end else begin
+      level = '{exp: level_exp[EXP_W-1:0], mant: level_mant};
     end
   end
 
@@ -110,6 +141,7 @@ module tce_tapdet_noise
       dn_2 <= dn_1[DN_W-1:0];
       len_dn_2 <= bitlen(NOISE_SUM_W'(dn_1));
       exp_2 <= exp_1 + EXP_SUM_W'(len_sn_1);
+      level_2 <= level;
     end
   end
 
@@ -132,6 +164,7 @@ module tce_tapdet_noise
       push_entry.dn <= dn_2 << (LEN_W'(DN_W) - len_dn_2);
       push_entry.exp_part <= exp_2 - EXP_SUM_W'(len_dn_2);
       push_entry.zero <= zero_2;
+      push_entry.level <= level_2;
     end
   end
 
@@ -168,14 +201,16 @@ module tce_tapdet_noise
   logic     [LINK_W-1:0] current_link_r;
   exp_sum_t              current_exp_r;
   logic                  current_zero_r;
+  float_t                current_level_r;
 
   assign head = fifo_r[rd_ptr_r];
 
   always_ff @(posedge i_clk) begin
     if (pop) begin
-      current_link_r <= head.link;
-      current_exp_r  <= head.exp_part;
-      current_zero_r <= head.zero;
+      current_link_r  <= head.link;
+      current_exp_r   <= head.exp_part;
+      current_zero_r  <= head.zero;
+      current_level_r <= head.level;
     end
   end
 
@@ -229,6 +264,7 @@ module tce_tapdet_noise
     if (div_done) begin
       o_noise.link   <= current_link_r;
       o_noise.sigma2 <= sigma2;
+      o_noise.level  <= current_level_r;
     end
   end
 
@@ -242,6 +278,8 @@ module tce_tapdet_noise
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       div_done && !current_zero_r |->
       quotient >= QUOTIENT_W'(1 << (MANT_W - 1)) && quotient < QUOTIENT_W'(1 << (MANT_W + 1)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_2 |-> level_2.mant == '0 ? level_2.exp == '0 : level_2.mant[MANT_W-1]);
 `endif
 
 endmodule

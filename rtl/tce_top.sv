@@ -491,6 +491,9 @@ module tce_top
   // A final forward block is only written while a bank is processing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    est_wr_en |-> bank_state[process_bank] == BANK_PROCESS);
+  // The output reads only the bank it drains
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   est_rd_en |-> bank_state[drain_bank] == BANK_DRAIN);
 `endif
 
 endmodule

@@ -261,6 +261,7 @@ module tb_tapdet;
     float_t sigma2[LINKS];
     float_t expected[NRX_MAX];
     logic [23:0] float_bits;
+    logic [23:0] level_bits;
     cfg_t next_cfg;
     logic [LINK_W-1:0] link;
     logic [COUNT_W-1:0] known;
@@ -364,15 +365,16 @@ module tb_tapdet;
           send_block(block_words, start_word, tag, exponent, block_words.size());
         end
 
-      end else if (word == "EXPECT" && fields == 4 && words_left == 0 && inverse) begin
-        void'($sscanf(line, "%*s %d %d %h", taps, flags, float_bits));
+      end else if (word == "EXPECT" && fields == 5 && words_left == 0 && inverse) begin
+        void'($sscanf(line, "%*s %d %d %h %h", taps, flags, float_bits, level_bits));
         inverse = 1'b0;
         if (gap > 0) begin
           drive_idle();
           repeat (gap) @(cb);
         end
         expected_decision.push_back('{link: tag.link, taps: taps, flags: link_flags_t'(flags)});
-        expected_noise.push_back('{link: tag.link, sigma2: float_t'(float_bits)});
+        expected_noise.push_back('{link: tag.link, sigma2: float_t'(float_bits),
+                                 level: float_t'(level_bits)});
         decision_label.push_back(label);
         noise_label.push_back(label);
         send_block(block_words, start_word, tag, exponent, block_words.size());
@@ -465,16 +467,22 @@ module tb_tapdet;
           check(1'b0, $sformatf("cycle %0d: noise %h with none expected", cb.cycle, cb.noise));
         end else begin
           check(cb.noise == expected_noise[0], $sformatf(
-                "cycle %0d: %s noise\n  expected link %0d sigma2 %s\n  received link %0d sigma2 %s",
+                "cycle %0d: %s noise\n  expected link %0d sigma2 %s level %s\n  received link %0d sigma2 %s level %s",
                 cb.cycle,
                 noise_label[0],
                 expected_noise[0].link,
                 float_text(
                     expected_noise[0].sigma2
                 ),
+                float_text(
+                    expected_noise[0].level
+                ),
                 cb.noise.link,
                 float_text(
                     cb.noise.sigma2
+                ),
+                float_text(
+                    cb.noise.level
                 )
                 ));
           latency = int'(cb.cycle - noise_due[0]);

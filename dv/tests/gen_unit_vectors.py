@@ -267,8 +267,8 @@ def write_tap_block(out, rng, cfg, kind, gap, link, e_h=None, known=None):
         e_h, gap, link, known, int(rng.integers(8)), int(rng.integers(4)), cp // LANES, kind))
     for word in block_words(h_i, h_q):
         out.write("IN %s\n" % word)
-    out.write("EXPECT %d %d %s\n" % (result["taps"], result["flags"],
-                                      float_hex(result["sigma2"])))
+    out.write("EXPECT %d %d %s %s\n" % (result["taps"], result["flags"],
+                                         float_hex(result["sigma2"]), float_hex(result["level"])))
     return result
 
 

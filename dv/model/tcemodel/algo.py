@@ -73,6 +73,7 @@ def run_link_fixed(ls_vi, ls_vq, e_ls, known, cfg, excision_en=True):
     w_i = w_q = None
     e_w = 0
     sigma2 = fixed.FLOAT_ZERO
+    signal = fixed.FLOAT_ZERO
     excised = 0
     trace = result["trace"]
     excision_on = excision_en and cfg.beta != 0
@@ -88,6 +89,7 @@ def run_link_fixed(ls_vi, ls_vq, e_ls, known, cfg, excision_en=True):
         removed = 0
         if iteration > 1 and excision_on:
             level = sigma2 if fixed.float_greater(sigma2, cfg.sigma2_floor) else cfg.sigma2_floor
+            level = signal if fixed.float_greater(signal, level) else level
             if level[0] != 0:
                 mask = fixed.excise(ls_vi, ls_vq, e_ls, w_i, w_q, e_w, known, cfg.beta, level)
                 removed = int(mask.sum())
@@ -120,6 +122,7 @@ def run_link_fixed(ls_vi, ls_vq, e_ls, known, cfg, excision_en=True):
         halve = fixed.forward_halving(taps, precursor, n)
         w_i, w_q, e_w = fixed.xform(win_i, win_q, cfg.n_log, False, halve, e_h)
         sigma2 = decision["sigma2"]
+        signal = decision["level"]
 
         step.update(e_feed=e_f, e_taps=e_h, taps=taps, flags=decision["flags"], hit=decision["hit"],
                     emax=decision["emax"], snoise=decision["snoise"], sin=decision["sin"],
@@ -166,6 +169,7 @@ def run_link_double(h_ls, known, cfg, excision_en=True):
     excision_on = excision_en and cfg.beta != 0
     estimate = None
     sigma2 = 0.0
+    signal = 0.0
     excised = 0
 
     iteration = 0
@@ -175,7 +179,7 @@ def run_link_double(h_ls, known, cfg, excision_en=True):
         remaining -= 1
         removed = 0
         if iteration > 1 and excision_on:
-            level = max(sigma2, floor)
+            level = max(sigma2, floor, signal)
             if level > 0:
                 mask = known & (np.abs(h_ls - estimate) ** 2 > cfg.beta / 256.0 * level)
                 removed = int(mask.sum())
@@ -220,6 +224,7 @@ def run_link_double(h_ls, known, cfg, excision_en=True):
             kept[size - precursor:] = True
         estimate = np.fft.fft(np.where(kept, taps_t, 0))
         sigma2 = snoise / omega * size * size / count
+        signal = sin / 4.0
         result["trace"].append(dict(iteration=iteration, removed=removed, taps=taps, flags=flags,
                                     hit=hit, sigma2=sigma2, known=count))
         result.update(taps=taps, flags=flags, sigma2=sigma2)

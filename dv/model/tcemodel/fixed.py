@@ -394,6 +394,15 @@ def link_sigma2(snoise, omega, known_count, n, e_h):
     return float_clamp(mant, ls - ld - 16 + x + 2 * n + 2 * e_h)
 
 
+def signal_level(sin, e_h):
+    """Sin / 4 as an unsigned floating value, the excision threshold's signal floor."""
+    if sin == 0:
+        return FLOAT_ZERO
+    ls = bitlen(sin)
+    mant = sin << (16 - ls) if ls <= 16 else sin >> (ls - 16)
+    return float_clamp(mant, ls - 18 + 2 * e_h)
+
+
 def tapdet(hi, hq, e_h, n_log, cp_eighth, precursor, lmin, long_ratio, known_count):
     size = 64 << n_log
     n = size.bit_length() - 1
@@ -425,6 +434,7 @@ def tapdet(hi, hq, e_h, n_log, cp_eighth, precursor, lmin, long_ratio, known_cou
 
     return dict(taps=taps, flags=flags,
                 sigma2=link_sigma2(snoise, omega, known_count, n, e_h),
+                level=signal_level(sin, e_h),
                 emax=emax, snoise=snoise, sin=sin, hit=hit)
 
 
