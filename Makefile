@@ -1,0 +1,163 @@
+# Tundra-CE build, test and implementation targets (run from the repository root)
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+MAKEFLAGS += --no-print-directory
+
+PYTHON ?= python3
+JOBS ?= 2
+BUILD_DIR := build
+MODEL_ENV := PYTHONPATH=dv/model
+
+# Shipped builds and their top-level parameters
+BUILDS := default no_excision one_bank
+PARAMS_default :=
+PARAMS_no_excision := EXCISION_EN=0
+PARAMS_one_bank := NUM_BANKS=1
+
+# Units whose mutants run in CI
+MUTANT_UNITS :=
+MUTANT_TABLE := dv/mutants.tsv
+MUTANT_COUNT := 30
+MUTANT_SEED := 1
+
+# Implementation
+UNIT ?= tce_top
+SYN_WORK := $(abspath $(BUILD_DIR)/syn/$(UNIT))
+SYN_CORES ?= $(JOBS)
+ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ELAB_MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 \
+	fakeregfile_32x46
+
+need_tool = command -v $(1) >/dev/null || { echo "$@: $(1) not found on PATH" >&2; exit 1; }
+need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
+
+.PHONY: ci lint elab test model accept mutants mutants-ci mutants-draw synth pnr formal clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+ci:
+	@$(MAKE) lint
+	@$(MAKE) elab
+	@$(MAKE) mutants-ci
+	@$(MAKE) test
+
+# Lint
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@$(call need_tool,verilator)
+	@$(call need_tool,slang)
+	@$(call need_file,rtl/tce_top.f)
+	@$(call need_file,rtl/tce_lint.vlt)
+	@mkdir -p $(BUILD_DIR)/lint
+	@verilator --lint-only -Wall --top-module tce_top rtl/tce_lint.vlt -f rtl/tce_top.f \
+		$(addprefix -G,$(PARAMS_$*)) > $(BUILD_DIR)/lint/$*.verilator.log 2>&1 \
+		|| { cat $(BUILD_DIR)/lint/$*.verilator.log; echo "lint $*: verilator FAILED"; exit 1; }
+	@slang --quiet --error-limit=0 -Werror --top tce_top -f rtl/tce_top.f \
+		$(foreach param,$(PARAMS_$*),-G $(param)) > $(BUILD_DIR)/lint/$*.slang.log 2>&1 \
+		|| { cat $(BUILD_DIR)/lint/$*.slang.log; echo "lint $*: slang FAILED"; exit 1; }
+	@echo "lint $*: verilator -Wall and slang clean"
+
+# Elaboration checks
+elab: $(addprefix elab-,$(BUILDS))
+
+# The RAM wrappers are read with SYNTHESIS defined, so the macro ports are
+# checked against their Liberty views rather than the simulation models.
+# read_slang drives an undriven net from an x constant through a $buf cell,
+# and check does not report that, so the netlist is searched for such buffers.
+elab_script = $(foreach macro,$(ELAB_MACROS),read_liberty -lib $(ASAP7_LIB)/$(macro).lib;) \
+	read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy --top tce_top -f rtl/tce_top.f \
+		$(foreach param,$(PARAMS_$(1)),-G $(param)); \
+	hierarchy -check -top tce_top; \
+	proc; \
+	flatten; \
+	write_rtlil $(BUILD_DIR)/elab/$(1).il; \
+	tee -q -o $(BUILD_DIR)/elab/$(1).latches select -list t:$$dlatch t:$$adlatch t:$$dlatchsr; \
+	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
+	check -assert -noinit; \
+	tee -q -o $(BUILD_DIR)/elab/$(1).stat stat
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@$(call need_tool,yosys)
+	@test -n "$(FLOW_HOME)" || { echo "$@: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call need_file,rtl/tce_top.f)
+	@mkdir -p $(BUILD_DIR)/elab
+	@yosys -q -l $(BUILD_DIR)/elab/$*.log -p '$(call elab_script,$*)' >/dev/null 2>&1 \
+		|| { grep -E -i "error|warning" $(BUILD_DIR)/elab/$*.log | head -40; \
+			cat $(BUILD_DIR)/elab/$*.latches 2>/dev/null | head -20; \
+			echo "elab $*: FAILED, see $(BUILD_DIR)/elab/$*.log"; exit 1; }
+	@awk '/^  cell / {buffer = ($$2 == "$$buf"); undef = 0} \
+		/^  end$$/ {buffer = 0} \
+		buffer && /^    connect \\A / && /[ {][0-9]+[^0-9 ][01xz]*x/ {undef = 1} \
+		buffer && undef && /^    connect \\Y / {sub(/^ *connect \\Y /, ""); print} \
+		/^  connect .*[ {][0-9]+[^0-9 ][01xz]*x/ {sub(/^ *connect /, ""); print}' \
+		$(BUILD_DIR)/elab/$*.il > $(BUILD_DIR)/elab/$*.undriven
+	@test ! -s $(BUILD_DIR)/elab/$*.undriven || { head -40 $(BUILD_DIR)/elab/$*.undriven; \
+		echo "elab $*: FAILED, $$(wc -l < $(BUILD_DIR)/elab/$*.undriven) undriven nets"; exit 1; }
+	@cells=$$(awk '/cells$$/ {print $$1; exit} /Number of cells:/ {print $$NF; exit}' \
+		$(BUILD_DIR)/elab/$*.stat); \
+		test -n "$$cells" || { echo "elab $*: no cell count in $(BUILD_DIR)/elab/$*.stat"; exit 1; }; \
+		echo "elab $*: $$cells cells, no latch, logic loop, undriven or multiply driven net"
+
+# Simulation
+test:
+	@$(call need_tool,verilator)
+	@$(PYTHON) scripts/run_tests.py -j $(JOBS)
+
+# Mutants
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --count $(MUTANT_COUNT) \
+		--seed $(MUTANT_SEED)
+
+mutants:
+	@$(call need_file,$(MUTANT_TABLE))
+	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" -j $(JOBS)
+
+mutants-ci:
+ifeq ($(strip $(MUTANT_UNITS)),)
+	@echo "mutants: skipped, no unit is listed in MUTANT_UNITS yet"
+else
+	$(MAKE) mutants
+endif
+
+# Model figures (outside CI)
+model:
+	$(MODEL_ENV) $(PYTHON) -m tcemodel.nmse
+
+accept:
+	@$(MODEL_ENV) $(PYTHON) -c 'import importlib.util, sys; \
+		sys.exit(importlib.util.find_spec("tcemodel.accept") is None)' \
+		|| { echo "accept: dv/model/tcemodel/accept.py does not exist yet" >&2; exit 1; }
+	$(MODEL_ENV) $(PYTHON) -m tcemodel.accept
+
+# Formal proofs
+formal:
+	@$(call need_tool,sby)
+	@ls formal/*.sby >/dev/null 2>&1 || { echo "formal: no formal/*.sby file" >&2; exit 1; }
+	@mkdir -p $(BUILD_DIR)/formal
+	@for proof in formal/*.sby; do \
+		name=$$(basename $$proof .sby); \
+		sby -f -d $(BUILD_DIR)/formal/$$name $$proof > $(BUILD_DIR)/formal/$$name.log 2>&1 \
+			&& echo "formal $$name: PASS" \
+			|| { tail -20 $(BUILD_DIR)/formal/$$name.log; echo "formal $$name: FAILED"; exit 1; }; \
+	done
+
+# OpenROAD flow on ASAP7, in build/syn/$(UNIT)
+ORFS = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(UNIT) NUM_CORES=$(SYN_CORES) TMPDIR=/tmp
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "$@: FLOW_HOME is not set" >&2; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	$(ORFS) synth-report
+	$(PYTHON) syn/report.py --stage synth $(BUILD_DIR)/syn/$(UNIT) $(UNIT)
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "$@: FLOW_HOME is not set" >&2; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	$(ORFS) finish
+	$(PYTHON) syn/report.py --stage pnr $(BUILD_DIR)/syn/$(UNIT) $(UNIT)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,3 @@
+`verilator_config
+
+// Design-wide Verilator waivers, each with its reason

@@ -1,0 +1,56 @@
+# OpenROAD flow configuration for ASAP7, one unit or the whole block
+
+UNIT ?= tce_top
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# Source files, from the file lists with nested lists expanded
+expand_list = ${shell cd $(REPO_DIR) && sh -c 'expand() { \
+	while read -r first second rest || [ -n "$$first" ]; do case "$$first" in \
+	""|//*) ;; -f|-F) expand < "$$second" ;; *) echo "$(REPO_DIR)/$$first" ;; esac; done; }; \
+	expand < $(1)'}
+
+ifeq ($(UNIT),tce_top)
+  UNIT_LISTS := rtl/tce_top.f
+  SHARED_FILES :=
+else
+  UNIT_LISTS := rtl/$(UNIT).f
+  SHARED_FILES := $(addprefix $(REPO_DIR)/,rtl/tce_pkg.sv rtl/tce_ram_sp.sv rtl/tce_rf_2p.sv)
+endif
+ifeq ($(wildcard $(REPO_DIR)/$(UNIT_LISTS)),)
+  $(error $(UNIT_LISTS) does not exist)
+endif
+
+export VERILOG_FILES = $(SHARED_FILES) $(call expand_list,$(UNIT_LISTS))
+export VERILOG_DEFINES = -DSYNTHESIS
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+
+# Macros behind the RAM wrappers
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners: setup at the slow corner, hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+
+export TMPDIR = /tmp
