@@ -192,3 +192,21 @@ Model runs
        misses the strong tones, and a threshold relative to the estimate's
        power did not help.
      - ``make model``, ``interferers``
+   * - M2
+     - Clean channels at 30 dB and 512 tones. sigma2 falls below the
+       estimate's own error near the band edges, so about one good tone per
+       link was excised, and with four symbols a weak interferer residual
+       near the signal power was neither excised nor negligible.
+     - medium
+     - The excision threshold also has a floor at the link's signal level,
+       Sin / 16 per tone. Sin / 4 was tried first and left the weak
+       residuals in.
+     - ``make accept``, ``make model``, ``tb_tapdet``
+   * - M3
+     - With excision at the reset BETA, a false excision at low SNR extends
+       a link by two iterations, and the N = 64 latency at 4x4 with four
+       symbols and three iterations reaches 1,346 cycles.
+     - medium
+     - None yet. The latency holds with BETA = 0 (871 cycles), and the case
+       is listed as a known issue.
+     - ``latency_excision`` (known issue), ``latency_n64``

@@ -830,10 +830,10 @@ floating value:
 * The exponent is ``ls - ld - 16 + x + 2n + 2 e_h``. An exponent above 127
   gives the largest value, and one below -128 gives zero.
 
-The same transform gives the link's signal level, Sin / 4 per tone, which
+The same transform gives the link's signal level, Sin / 16 per tone, which
 keeps the excision threshold above the estimate's own model error at high
 SNR. It is zero when Sin = 0. Otherwise, with ``ls = bitlen(Sin)``, its
-mantissa is ``floor(Sin * 2^(16 - ls))`` and its exponent ``ls - 18 + 2
+mantissa is ``floor(Sin * 2^(16 - ls))`` and its exponent ``ls - 20 + 2
 e_h``, clamped as for sigma2. Note that Sin holds the channel taps, whose
 power sum equals the mean power per tone because the inverse transform
 carries the 1/N factor.

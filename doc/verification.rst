@@ -173,3 +173,123 @@ halves up in the halving stages. It also checks the despreading coefficients
 of every cover, symbol count and stream count against the pseudo-inverse
 property. The accuracy tables use one link with one symbol, the standard tone
 map, three iterations and the reset values of BETA and LONG_RATIO.
+
+Acceptance runs
+---------------
+
+The accuracy, tap-count and interference figures of the requirements are
+measured on the RTL by ``make accept`` (``python3 -m tcemodel.accept``). It
+stays out of CI because the full run takes about eight minutes on two cores.
+It builds the top-level testbench of the default build, writes a case for
+every point and runs it with ``+dump``, so each figure comes from the beats
+the block actually sent. The expected packets are still compared beat for
+beat, so each run also checks bit-exactness against the model.
+
+A point is one run of 13 packets at 4x4 with four training symbols and three
+iterations. Every link of a packet is a channel of its own (link l = 4r + s),
+so a point holds 208 channels. The packets use the standard tone map, training
+drawn per point, CP = N/4, P = 0, Lmin = 1, S = 0, the reset values of
+``BETA`` (6.0), ``LONG_RATIO`` (24) and ``COVER``, a backoff of 8 and a sink
+that is always ready. For each point we sum the squared error of every link on
+the used tones against the true channel and divide it by the summed channel
+power. With S = 0 the output is in input units, so it is compared with the
+true response directly. The double-precision NMSE comes from the model's
+double mode on the same received samples, and the tap count in the header
+link record is compared with that mode's L.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Points
+     - Measure
+     - Limit
+   * - Accuracy
+     - 0 to 30 dB in 5 dB steps, 5-, 8- and 12-tap profiles, N = 64 and 512
+     - RTL NMSE less double-precision NMSE
+     - 0.5 dB either way at every point
+   * - Tap count
+     - the accuracy points at 10 dB and above
+     - links whose L equals the double-precision L
+     - at least 95% of all those links
+   * - Interference
+     - 8-tap profile, the same SNR points and sizes, interferer on 1, 2, 3
+       and 4 tones
+     - RTL NMSE with the interferer less RTL NMSE without it
+     - 1 dB at every point
+
+The interferer is 20 dB above the signal power per receive tone, on used
+tones drawn per packet, with a random phase on each symbol and antenna. At a
+backoff of 8 it is clipped at the input rails. A jammed run replays the
+channels, noise and training of the accuracy run at the same point, so the
+difference shows the effect of the interferer alone.
+
+Each tap-count miss is printed with its profile, size, SNR, channel and both
+counts. A missed figure is reported with its worst point and does not fail the
+command. The command fails when a run cannot complete, which covers a failed
+build, a wall-clock time-out, the testbench watchdog and a dump that is
+missing, cut short or malformed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Default
+     - Effect
+   * - ``--channels``
+     - 200
+     - channels per point, rounded up to whole packets of 16 links
+   * - ``--quick``
+     - off
+     - 20 channels per point (two packets), a smoke run of about two minutes
+   * - ``--jobs``
+     - 2
+     - runs in parallel
+   * - ``--seed``
+     - 2026
+     - stimulus seed
+   * - ``--interference-snrs``
+     - ``all``
+     - SNR points of the interference run, separated by commas
+   * - ``--sim``
+     - none
+     - an existing testbench binary, used instead of a new build
+
+Results
+~~~~~~~
+
+These figures were measured by ``make accept`` with the defaults above (98
+runs, 208 channels per point).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+     - Result
+     - Worst point
+   * - Accuracy
+     - 0.5 dB
+     - met at all 42 points
+     - +0.29 dB at N = 64, 5 taps, 30 dB
+   * - Tap count
+     - 95%
+     - met, 6,205 of 6,240 links agree (99.4%)
+     - 97.1% at N = 512, 5 taps, 30 dB
+   * - Interference
+     - 1 dB
+     - missed at 10 of 56 points
+     - +2.31 dB at N = 512, 30 dB, one interferer tone
+   * - Bit-exactness
+     - every beat
+     - every packet of the 98 runs matches the model
+     -
+
+The interference figure is a known issue. The double-precision model degrades
+by the same amount at the worst points (+2.34 dB at N = 512 and 30 dB), so the
+loss comes from the algorithm at the reset ``BETA`` and not from the fixed-point
+arithmetic. The clean runs at N = 512 already excise about one tone per link,
+which shows that excision at this threshold also removes good tones when the
+estimate's own error is large against the link noise. The other misses are
+N = 512 at 10 to 20 dB (up to +1.18 dB) and N = 64 at 0 dB with four
+interferer tones (+1.12 dB).

@@ -27,6 +27,8 @@ module tce_tapdet_noise
 
   localparam int SN_W = 32;
   localparam int DN_W = 18;
+  // Signal level is Sin / 16
+  localparam int LEVEL_SHIFT = 4;
   localparam int QUOTIENT_W = 18;
   localparam int EXP_SUM_W = 11;
   localparam int LEN_W = 6;
@@ -81,7 +83,7 @@ module tce_tapdet_noise
       exp_1 <= EXP_SUM_W'(i_log_tones) * 2 + EXP_SUM_W'(i_req_exp) * 2 - EXP_SUM_W'(16);
       sin_1 <= i_req_sin;
       len_sin_1 <= bitlen(i_req_sin);
-      level_exp_1 <= EXP_SUM_W'(i_req_exp) * 2 - EXP_SUM_W'(18);
+      level_exp_1 <= EXP_SUM_W'(i_req_exp) * 2 - EXP_SUM_W'(MANT_W + LEVEL_SHIFT);
     end
   end
 

@@ -224,7 +224,7 @@ def run_link_double(h_ls, known, cfg, excision_en=True):
             kept[size - precursor:] = True
         estimate = np.fft.fft(np.where(kept, taps_t, 0))
         sigma2 = snoise / omega * size * size / count
-        signal = sin / 4.0
+        signal = sin / 16.0
         result["trace"].append(dict(iteration=iteration, removed=removed, taps=taps, flags=flags,
                                     hit=hit, sigma2=sigma2, known=count))
         result.update(taps=taps, flags=flags, sigma2=sigma2)

@@ -395,12 +395,12 @@ def link_sigma2(snoise, omega, known_count, n, e_h):
 
 
 def signal_level(sin, e_h):
-    """Sin / 4 as an unsigned floating value, the excision threshold's signal floor."""
+    """Sin / 16 as an unsigned floating value, the excision threshold's signal floor."""
     if sin == 0:
         return FLOAT_ZERO
     ls = bitlen(sin)
     mant = sin << (16 - ls) if ls <= 16 else sin >> (ls - 16)
-    return float_clamp(mant, ls - 18 + 2 * e_h)
+    return float_clamp(mant, ls - 20 + 2 * e_h)
 
 
 def tapdet(hi, hq, e_h, n_log, cp_eighth, precursor, lmin, long_ratio, known_count):
