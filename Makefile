@@ -33,7 +33,7 @@ ELAB_MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_6
 need_tool = command -v $(1) >/dev/null || { echo "$@: $(1) not found on PATH" >&2; exit 1; }
 need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 
-.PHONY: ci lint elab test model accept mutants mutants-ci mutants-draw synth pnr formal clean
+.PHONY: ci lint elab test coverage model accept mutants mutants-ci mutants-draw synth pnr formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 ci:
@@ -104,6 +104,23 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test:
 	@$(call need_tool,verilator)
 	@$(PYTHON) scripts/run_tests.py -j $(JOBS)
+
+# Coverage of the RTL over every test, in its own build folder
+COVER_DIR := $(BUILD_DIR)/cover
+COVER_TARGET := 90
+
+coverage:
+	@$(call need_tool,verilator)
+	@$(call need_tool,verilator_coverage)
+	@$(call need_file,dv/coverage_waivers.txt)
+	@rm -rf $(COVER_DIR)/dat $(COVER_DIR)/report $(COVER_DIR)/test/summary.json
+	@status=0; \
+		$(PYTHON) scripts/run_tests.py -j $(JOBS) --build-dir $(COVER_DIR) \
+			--coverage $(COVER_DIR)/dat || status=1; \
+		$(PYTHON) scripts/coverage.py --data $(COVER_DIR)/dat \
+			--summary $(COVER_DIR)/test/summary.json --waivers dv/coverage_waivers.txt \
+			--out $(COVER_DIR)/report --target $(COVER_TARGET) || status=1; \
+		test $$status -eq 0 || { echo "coverage: FAILED"; exit 1; }
 
 # Mutants
 mutants-draw:

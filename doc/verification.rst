@@ -293,3 +293,150 @@ which shows that excision at this threshold also removes good tones when the
 estimate's own error is large against the link noise. The other misses are
 N = 512 at 10 to 20 dB (up to +1.18 dB) and N = 64 at 0 dB with four
 interferer tones (+1.12 dB).
+
+Coverage
+--------
+
+``make coverage`` measures how much of the RTL the tests reach. It builds the
+three top-level testbench builds and the unit testbenches again with
+Verilator line and user coverage, in ``build/cover``, and runs every test that
+``make test`` runs. Each run writes its own coverage file. The files are
+merged with ``verilator_coverage`` and the figures are taken from ``rtl/``
+alone, so testbench code never counts.
+
+We report two figures per module. A line is a source line that holds a
+Verilator coverage point, and it counts as reached when any block or branch
+point on it was reached (the lines come from the lcov export of
+``verilator_coverage``). A branch is one arm of an ``if`` or of a ``?:``.
+Verilator counts ``case`` items and ``else if`` arms as line points, so they
+show in the line figure. It puts no point on a continuous assignment, so
+lines written as ``assign`` fall outside both figures.
+
+Only passing runs count. A failing run ends at ``$fatal`` before Verilator
+writes its file, and a failing run of a ``known_issue`` case is listed as not
+counted. The target fails when lines or branches are below 90% after the
+exclusions, when a cover point is not hit, when a test run fails, when a
+passing run left no coverage file, or when an exclusion no longer matches its
+source line or any point.
+
+.. code-block:: sh
+
+   make coverage
+
+From an empty build folder it takes about two and a half minutes on two
+cores. The report lands in ``build/cover/report``: the merged data, the
+annotated sources and ``missed.txt``, the list of points that were not
+reached.
+
+Exclusions
+~~~~~~~~~~
+
+Each exclusion is one line of ``dv/coverage_waivers.txt`` with its reason. A
+line range also gives the text of its first line, and the check fails if the
+source has moved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+   * - Code compiled only when ``SYNTHESIS`` is not defined
+     - The RAM macro models and the assertion blocks are not in the netlist.
+   * - The case items of ``weigh()`` in ``tce_ingest_ls``, the clamps of
+       ``sat_value()`` in ``tce_refill_front`` and the right-shift arm of
+       ``renormalize()`` in ``tce_xform_reorder``
+     - Verilator 5.052 never counts a branch whose body ends in ``return``,
+       so a taken branch reads zero. On a copy of the RTL with these returns
+       written as assignments, the default build's cases and ``tb_xform``
+       reached every one of these branches.
+   * - ``recip_entry()`` and ``recip_table()`` in ``tce_refill_interp``
+     - Constant functions run at elaboration and never in simulation.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in
+``dv/tb/tce_tb_cover.sv``, bound into ``tce_top`` in the coverage builds
+only. They watch the ports, the bank states and the abort causes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Points
+   * - Input errors
+     - every abort cause, TRUNCATED by a start of packet and by
+       ``IDLE_LIMIT``, NO_BANK, a stray beat
+   * - Packet flow
+     - an abort while a bank drains, a start of packet right after an
+       abort, back-to-back packets, a start of packet at the TLAST handshake
+       that frees a bank, both banks held by the output, an output stall, a
+       gap between input beats
+   * - Output packets
+     - each N, both CP lengths, each Nrx, Nss, Nsym and Niter, a non-zero
+       ``PRECURSOR``, ``LMIN`` above 1, saturated and erased samples, a map
+       with no used tone
+   * - Link records
+     - NOISE_ONLY, LONG, EXCESS, NO_TONES and an excised tone
+   * - Registers
+     - PSLVERR on a read and on a write, a write and an apply during a
+       packet, ``o_irq``
+   * - Reset
+     - a reset with a bank busy and with a bank draining, a beat and an APB
+       access completing at the second edge after reset
+
+Three cases exist for coverage. ``release_start`` sweeps the gap between a
+held packet's release and the next start of packet until they meet on one
+edge. ``excise_every_tone`` lets excision remove every known tone of some
+links of a packet, and ``floor_sweep`` walks the ``SIGMA2_FLOOR`` exponent
+until it equals the link level's exponent.
+
+Results
+~~~~~~~
+
+These figures were measured by ``make coverage``. The ``latency_excision``
+run is a known issue, so its data is not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+   * - Lines
+     - 90%
+     - 2,604 of 2,605 (99.9%)
+   * - Branches
+     - 90%
+     - 765 of 772 (99.0%)
+   * - Cover points
+     - all
+     - 57 of 57
+
+Reading the RTL, we believe the points below cannot be reached by any
+stimulus. They stay in the figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Why it is not reached
+   * - Counter saturation in ``tce_csr`` (``sat_add``)
+     - It takes 2^32 events.
+   * - Saturation of the sample counts in ``tce_ingest`` (``add_saturate``)
+     - A packet holds at most 4 x 512 x 4 = 8,192 samples, below 65,535.
+   * - ``tce_ingest`` cause queue, a first cause while one is pending
+     - A pending cause comes from a truncating start of packet, and the next
+       truncation needs a clean start of packet first.
+   * - ``tce_mem_banks``, both banks QUEUED
+     - The sequencer would have to stay busy after its own bank left PROCESS
+       for as long as it takes to drain that bank and fill it again.
+   * - ``tce_mem_banks``, the overlap counter at all ones
+     - Its assertion keeps it below ``OVERLAP_MAX``.
+   * - ``tce_out``, a header beat held back for credit
+     - The FIFO holds 8 beats, the header has 6, and it is empty when a
+       packet starts.
+   * - ``tce_out``, the ``default`` arm of the state ``case``
+     - Every state has its own arm.
+   * - ``tce_refill_forward``, L + P = 0
+     - L is at least ``LMIN``, which is at least 1.

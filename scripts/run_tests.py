@@ -28,6 +28,8 @@ VERILATOR_FLAGS = [
     "--x-initial", "unique",
     "-Wno-fatal",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVER_POINTS = {"top": ["dv/tb/tce_tb_cover.sv"]}
 
 CLOSING = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed(?:, \d+ skipped)?\s*$")
 LATENCY = re.compile(r"^\s*LATENCY (\S+) (\d+) limit (\d+)\s*$")
@@ -151,9 +153,12 @@ class Runner:
         work = self.build / "tb" / (bench if build is None else f"{bench}_{build}")
         work.mkdir(parents=True, exist_ok=True)
         parameters = [f"-G{value}" for value in BUILDS.get(build, [])]
-        command = ["verilator"] + VERILATOR_FLAGS + [
+        coverage, cover_points = [], []
+        if self.args.coverage:
+            coverage, cover_points = COVERAGE_FLAGS, COVER_POINTS.get(bench, [])
+        command = ["verilator"] + VERILATOR_FLAGS + coverage + [
             "-j", str(self.args.jobs), "--top-module", f"tb_{bench}",
-            "--Mdir", str(work), "-o", "sim"] + parameters + design + ["-f", bench_list]
+            "--Mdir", str(work), "-o", "sim"] + parameters + design + ["-f", bench_list] + cover_points
         code, output = run_command(command, self.build / "test" / "build" / f"{name}.log",
                                    self.args.build_timeout, self.root, self.env)
         if code is None:
@@ -200,6 +205,11 @@ class Runner:
         seed = plusargs.get("seed", 1)
         arguments = [f"+{key}={value}" for key, value in plusargs.items()]
         arguments += [f"+verilator+seed+{seed if seed > 0 else 1}", "+verilator+rand+reset+2"]
+        if self.args.coverage:
+            data = Path(self.args.coverage).resolve() / f"{name.replace('/', '.')}.dat"
+            data.parent.mkdir(parents=True, exist_ok=True)
+            data.unlink(missing_ok=True)
+            arguments.append(f"+verilator+coverage+file+{os.path.relpath(data, self.root)}")
         code, output = run_command([str(binary)] + arguments,
                                    self.build / "test" / "runs" / f"{name.replace('/', '.')}.log",
                                    self.args.timeout, self.root, self.env)
@@ -373,6 +383,8 @@ def main():
     parser.add_argument("--watchdog", type=int, default=2000000, help="cycles, unless the case sets it")
     parser.add_argument("--unit-seed", type=int, default=1)
     parser.add_argument("--first-failure", action="store_true", help="start no run after the first failure")
+    parser.add_argument("--coverage", metavar="DIR",
+                        help="build with line and user coverage, one coverage file per run in DIR")
     args = parser.parse_args()
     args.select = [spec.removeprefix("tb_") if spec.startswith("tb_") else spec for spec in args.select]
 
