@@ -1,3 +1,6 @@
+rtl/tce_refill_pkg.sv
+rtl/tce_refill_jobs.sv
+rtl/tce_refill_reader.sv
 rtl/tce_refill_front.sv
 rtl/tce_refill_interp.sv
 rtl/tce_refill_threshold.sv

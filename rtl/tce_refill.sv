@@ -8,6 +8,7 @@
 // the previous one with no gap, even when the two feeds differ in latency.
 module tce_refill
   import tce_pkg::*;
+  import tce_refill_pkg::*;
 #(
     parameter int EXCISION_EN = 1
 ) (
@@ -80,8 +81,6 @@ module tce_refill
     output xform_tag_t o_feed_tag
 );
 
-  localparam int ID_W = 2;
-  localparam int LS_JOBS = 1 << ID_W;
   localparam int THRESH_W = 40;
   localparam int TIME_W = 10;
   localparam int ORDER_DEPTH = 8;
@@ -96,76 +95,32 @@ module tce_refill
   localparam int INTERP_LATENCY = 2 + LS_LATENCY + FRONT_STAGES + WINDOW_STAGES + EMIT_STAGES + 1;
   localparam int FORWARD_LATENCY = 1 + SLOT_RD_LATENCY + 2 + 1;
 
-  localparam int READ_DELAY = LS_LATENCY;
-  localparam int SIDE_READ_STAGE = LS_LATENCY - SLOT_RD_LATENCY;
-
   typedef logic signed [TIME_W:0] time_t;
-
-  // LS job record
-  typedef struct packed {
-    logic excise;
-    logic interp;
-    logic use_excised;
-    logic [LINK_W-1:0] link;
-    logic [ANT_W-1:0] ant;
-    logic [1:0] stream;
-    logic [SLOT_W-1:0] slot;
-    logic [1:0] iter;
-    logic [COUNT_W-1:0] known_count;
-    logic [TONE_W-1:0] last_known;
-  } record_t;
-
-  // Read tag, from the LS port request to the arrival of its data
-  typedef struct packed {
-    logic valid;
-    logic excise;
-    logic interp;
-    logic pre;
-    logic [2:0] pre_lane;
-    logic [ID_W-1:0] id;
-    logic [WORD_W-1:0] group;
-    logic first;
-    logic last;
-    logic exc_en;
-  } read_tag_t;
-
-  // Slot and excision read requests, which go out later than the LS request
-  typedef struct packed {
-    logic slot0_en;
-    logic slot2_en;
-    logic exc_en;
-    logic [SLOT_W-1:0] slot;
-    logic [LINK_W-1:0] link;
-    logic [WORD_W-1:0] group;
-  } side_read_t;
 
   logic alive_r;
   logic [3:0] n_bits;
   logic [WORD_W:0] words;
   logic [WORD_W-1:0] start_word;
 
-  // LS job records
-  record_t record_r[LS_JOBS];
-  exp_t record_exp_r[LS_JOBS];
-  logic [5:0] record_shift_value_r[LS_JOBS];
-  logic [4:0] record_shift_previous_r[LS_JOBS];
-  logic [LS_JOBS-1:0] busy_r;
-  logic [LS_JOBS-1:0] launched_r;
-  logic [ID_W:0] ls_tail_r;
-  logic [ID_W:0] ls_head_r;
+  // LS job queue
   logic ls_accept;
-  logic use_excised;
-  logic [LS_JOBS-1:0] busy_set;
-  logic [LS_JOBS-1:0] busy_clear;
-
-  // Exponents of an accepted job
-  logic derive_valid_r;
-  logic [ID_W-1:0] derive_id_r;
-  exp_t derive_exp_r;
-  exp_t derive_slot_exp_r;
-  exp_t ls_exponent;
-  exp_t feed_exponent;
-  logic [3:0] ls_bits;
+  logic excising;
+  logic jobs_free;
+  logic [ID_W-1:0] head_id;
+  logic ls_waiting;
+  logic [ID_W-1:0] next_id;
+  logic next_waiting;
+  logic next_launched;
+  record_t [LS_JOBS-1:0] records;
+  exp_t [LS_JOBS-1:0] record_exp;
+  logic [LS_JOBS-1:0][5:0] record_shift_value;
+  logic [LS_JOBS-1:0][4:0] record_shift_previous;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the excision threshold takes these, and it is left out without excision.
+  logic [ID_W-1:0] accept_id;
+  logic derive_valid;
+  exp_t derive_exp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Order of blocks and scheduling
   logic [ORDER_DEPTH-1:0] order_r;
@@ -185,7 +140,6 @@ module tce_refill
 
   logic head_excise;
   logic head_interp;
-  logic ls_waiting;
   logic reserve_ls;
   logic reserve_fft;
   time_t reserve_latency;
@@ -195,37 +149,14 @@ module tce_refill
   logic excise_launch;
   logic slip_launch;
   logic pending_launch;
-  logic [ID_W-1:0] next_id;
-  logic next_waiting;
   logic [ID_W-1:0] launch_id;
-  logic launch_interp;
-  logic [WORD_W-1:0] launch_last_group;
-  logic [ANT_W-1:0] launch_ant;
-  logic [1:0] launch_stream;
   logic fft_launch;
   logic fft_waiting;
   logic [WORD_W:0] fft_reads_left;
 
-  // LS read sequencer
-  logic read_active_r;
-  logic [ID_W-1:0] read_id_r;
-  logic read_pre_r;
-  logic [WORD_W-1:0] read_group_r;
-  logic [WORD_W:0] read_left_r;
-  logic [ANT_W-1:0] read_ant_r;
-  logic [1:0] read_stream_r;
+  // LS reads
   logic [WORD_W:0] ls_reads_left;
-  logic read_excise;
-  logic read_interp;
-  logic read_use_excised;
-  logic [2:0] read_last_lane;
-  logic [SLOT_W-1:0] read_slot;
-  logic [LINK_W-1:0] read_link;
-  read_tag_t read_tag;
-  read_tag_t delay_r[1:READ_DELAY];
   read_tag_t arrive;
-  side_read_t side_read;
-  side_read_t side_r[1:SIDE_READ_STAGE];
 
   // Front end
   logic front_valid;
@@ -292,113 +223,38 @@ module tce_refill
   end
 
   // LS job acceptance
-  assign o_ls_job_ready = alive_r && !busy_r[ls_tail_r[ID_W-1:0]];
+  assign o_ls_job_ready = alive_r && jobs_free;
   assign ls_accept = i_ls_job_valid && o_ls_job_ready;
+  assign excising = EXCISION_EN != 0 && i_cfg.beta != '0;
 
-  // A pass reads the old state from iteration 3 on, and a feed from
-  // iteration 2 on, once the first pass of the packet has written it.
-  assign use_excised = EXCISION_EN != 0 && i_cfg.beta != '0 &&
-      (i_ls_job.kind == JOB_EXCISE ? i_ls_job.iter >= 2'd2 : i_ls_job.iter >= 2'd1);
-
-  always_ff @(posedge i_clk) begin
-    if (ls_accept) begin
-      record_r[ls_tail_r[ID_W-1:0]] <= '{
-          excise: i_ls_job.kind == JOB_EXCISE,
-          interp: i_ls_job.kind == JOB_IFFT && i_ls_job.interp,
-          use_excised: use_excised,
-          link: i_ls_job.link,
-          ant: i_ls_job.ant,
-          stream: i_ls_job.stream,
-          slot: i_ls_job.slot,
-          iter: i_ls_job.iter,
-          known_count: i_ls_job.known_count,
-          last_known: i_ls_job.last_known
-      };
-    end
-  end
-
-  // e_LS = bitlen(A(r)) - 14, and e_F = e_X = max(e_LS, e_W) unless interpolating
-  always_comb begin
-    ls_bits = '0;
-    for (int bit_index = 0; bit_index < RAW_W; bit_index++) begin
-      if (i_ls_job.max_raw[bit_index]) begin
-        ls_bits = 4'(bit_index + 1);
-      end
-    end
-    ls_exponent = exp_t'(ls_bits) - exp_t'(14);
-    if (i_ls_job.kind == JOB_IFFT && i_ls_job.interp) begin
-      feed_exponent = ls_exponent;
-    end else begin
-      feed_exponent = (i_ls_job.slot_exp > ls_exponent) ? i_ls_job.slot_exp : ls_exponent;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      derive_valid_r <= 1'b0;
-    end else begin
-      derive_valid_r <= ls_accept;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ls_accept) begin
-      derive_id_r <= ls_tail_r[ID_W-1:0];
-      derive_exp_r <= feed_exponent;
-      derive_slot_exp_r <= i_ls_job.slot_exp;
-    end
-  end
-
-  // Shifts of V (16 + e_F, 32 and up all give zero) and of m_W (e_F - e_W)
-  always_ff @(posedge i_clk) begin
-    if (derive_valid_r) begin
-      logic signed [EXP_W+1:0] value_shift;
-      logic signed [EXP_W+1:0] previous_shift;
-      value_shift = (EXP_W + 2)'(derive_exp_r) + (EXP_W + 2)'(16);
-      previous_shift = (EXP_W + 2)'(derive_exp_r) - (EXP_W + 2)'(derive_slot_exp_r);
-      record_exp_r[derive_id_r] <= derive_exp_r;
-      record_shift_value_r[derive_id_r] <= (value_shift > (EXP_W + 2)'(32)) ? 6'd32 :
-          (value_shift < 0) ? 6'd0 : 6'(value_shift);
-      record_shift_previous_r[derive_id_r] <= (previous_shift > (EXP_W + 2)'(17)) ? 5'd17 :
-          (previous_shift < 0) ? 5'd0 : 5'(previous_shift);
-    end
-  end
-
-  // Job records in use
-  always_comb begin
-    busy_set   = '0;
-    busy_clear = '0;
-    if (ls_accept) begin
-      busy_set[ls_tail_r[ID_W-1:0]] = 1'b1;
-    end
-    if (inverse_valid && inverse_last) begin
-      busy_clear[inverse_id] = 1'b1;
-    end
-    if (excise_done) begin
-      busy_clear[excise_done_id] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r <= '0;
-      launched_r <= '0;
-      ls_tail_r <= '0;
-      ls_head_r <= '0;
-    end else begin
-      busy_r <= (busy_r & ~busy_clear) | busy_set;
-      if (ls_accept) begin
-        ls_tail_r <= ls_tail_r + (ID_W + 1)'(1);
-        launched_r[ls_tail_r[ID_W-1:0]] <= 1'b0;
-      end
-      if (ls_launch) begin
-        launched_r[launch_id] <= 1'b1;
-      end
-      if (ls_launch && !slip_launch) begin
-        ls_head_r <= ls_head_r + (ID_W + 1)'(1) + (ID_W + 1)'(next_waiting && launched_r[next_id]);
-      end
-    end
-  end
+  // LS job queue
+  tce_refill_jobs u_jobs (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_excising(excising),
+      .i_accept(ls_accept),
+      .i_job(i_ls_job),
+      .o_free(jobs_free),
+      .o_accept_id(accept_id),
+      .i_launch(ls_launch),
+      .i_slip(slip_launch),
+      .i_launch_id(launch_id),
+      .i_block_done(inverse_valid && inverse_last),
+      .i_block_done_id(inverse_id),
+      .i_excise_done(excise_done),
+      .i_excise_done_id(excise_done_id),
+      .o_waiting(ls_waiting),
+      .o_head_id(head_id),
+      .o_next_waiting(next_waiting),
+      .o_next_id(next_id),
+      .o_next_launched(next_launched),
+      .o_record(records),
+      .o_exponent(record_exp),
+      .o_shift_value(record_shift_value),
+      .o_shift_previous(record_shift_previous),
+      .o_derive_valid(derive_valid),
+      .o_derive_exp(derive_exp)
+  );
 
   // Order of blocks, LS first when both channels accept at one edge
   assign fft_accept = i_fft_job_valid && o_fft_job_ready;
@@ -430,12 +286,10 @@ module tce_refill
 
   // Scheduling: a block gets the first free span of the engine input that its
   // feed can still reach, and the feed launches that span's latency before it.
-  assign head_excise = record_r[ls_head_r[ID_W-1:0]].excise;
-  assign head_interp = record_r[ls_head_r[ID_W-1:0]].interp;
-  assign ls_waiting = ls_head_r != ls_tail_r;
-  assign ls_reads_left = read_active_r ? read_left_r : '0;
+  assign head_excise = records[head_id].excise;
+  assign head_interp = records[head_id].interp;
 
-  assign reserve_ls = order_any && !order_head && ls_waiting && !head_excise && !ls_pending_r;
+  assign reserve_ls  = order_any && !order_head && ls_waiting && !head_excise && !ls_pending_r;
   assign reserve_fft = order_any && order_head && fft_waiting && !fft_pending_r;
 
   always_comb begin
@@ -497,125 +351,40 @@ module tce_refill
   // It may also go ahead of an inverse feed that is waiting for its span,
   // when its reads end before that feed launches. The two belong to
   // different links, because a link's next pass follows its forward feed.
-  assign next_id = ls_head_r[ID_W-1:0] + ID_W'(1);
-  assign next_waiting = ls_tail_r - ls_head_r >= (ID_W + 1)'(2);
   assign excise_launch = ls_waiting && head_excise && !ls_pending_r &&
       ls_reads_left <= (WORD_W + 1)'(1);
-  assign slip_launch = ls_pending_r && next_waiting && record_r[next_id].excise &&
-      !launched_r[next_id] && ls_wait_r >= TIME_W'(words) && ls_reads_left <= (WORD_W + 1)'(1);
+  assign slip_launch = ls_pending_r && next_waiting && records[next_id].excise &&
+      !next_launched && ls_wait_r >= TIME_W'(words) && ls_reads_left <= (WORD_W + 1)'(1);
   assign pending_launch = ls_pending_r && ls_wait_r == '0;
   assign ls_launch = pending_launch || excise_launch || slip_launch;
-  assign launch_id = slip_launch ? next_id : ls_head_r[ID_W-1:0];
-  assign launch_interp = record_r[launch_id].interp;
-  assign launch_last_group = record_r[launch_id].last_known[TONE_W-1:3];
-  assign launch_ant = record_r[launch_id].ant;
-  assign launch_stream = record_r[launch_id].stream;
+  assign launch_id = slip_launch ? next_id : head_id;
   assign fft_launch = fft_pending_r && fft_wait_r == '0;
 
   // LS read sequencer
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_active_r <= 1'b0;
-      read_id_r <= '0;
-      read_pre_r <= 1'b0;
-      read_group_r <= '0;
-      read_left_r <= '0;
-    end else if (ls_launch) begin
-      read_active_r <= 1'b1;
-      read_id_r <= launch_id;
-      read_pre_r <= launch_interp;
-      read_group_r <= launch_interp ? launch_last_group : '0;
-      read_left_r <= words + (WORD_W + 1)'(launch_interp);
-    end else if (read_active_r) begin
-      read_pre_r   <= 1'b0;
-      read_group_r <= read_pre_r ? '0 : read_group_r + WORD_W'(1);
-      read_left_r  <= read_left_r - (WORD_W + 1)'(1);
-      if (read_left_r == (WORD_W + 1)'(1)) begin
-        read_active_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ls_launch) begin
-      read_ant_r <= launch_ant;
-      read_stream_r <= launch_stream;
-    end
-  end
-
-  assign o_ls_req = read_active_r;
-  assign o_ls_ant = read_ant_r;
-  assign o_ls_stream = read_stream_r;
-  assign o_ls_group = read_group_r;
-
-  // Read tags follow the request until the data arrives
-  assign read_excise = record_r[read_id_r].excise;
-  assign read_interp = record_r[read_id_r].interp;
-  assign read_use_excised = record_r[read_id_r].use_excised;
-  assign read_last_lane = record_r[read_id_r].last_known[2:0];
-  assign read_slot = record_r[read_id_r].slot;
-  assign read_link = record_r[read_id_r].link;
-
-  always_comb begin
-    read_tag = '{
-        valid: read_active_r,
-        excise: read_excise,
-        interp: read_interp,
-        pre: read_pre_r,
-        pre_lane: read_last_lane,
-        id: read_id_r,
-        group: read_group_r,
-        first: !read_pre_r && read_group_r == '0,
-        last: !read_pre_r && read_left_r == (WORD_W + 1)'(1),
-        exc_en: read_active_r && read_use_excised && !read_pre_r
-    };
-    side_read = '{
-        slot0_en: read_active_r && !read_excise && !read_interp,
-        slot2_en: read_active_r && EXCISION_EN != 0 && read_excise,
-        exc_en: read_active_r && read_use_excised && !read_pre_r,
-        slot: read_slot,
-        link: read_link,
-        group: read_group_r
-    };
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 1; stage <= READ_DELAY; stage++) begin
-        delay_r[stage] <= '0;
-      end
-    end else begin
-      delay_r[1] <= read_tag;
-      for (int stage = 2; stage <= READ_DELAY; stage++) begin
-        delay_r[stage] <= delay_r[stage-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 1; stage <= SIDE_READ_STAGE; stage++) begin
-        side_r[stage] <= '0;
-      end
-    end else begin
-      side_r[1] <= side_read;
-      for (int stage = 2; stage <= SIDE_READ_STAGE; stage++) begin
-        side_r[stage] <= side_r[stage-1];
-      end
-    end
-  end
-
-  assign arrive = delay_r[READ_DELAY];
-
-  // Slot and excision reads go out later, so all data arrive together.
-  assign o_slot_rd0_en = side_r[SIDE_READ_STAGE].slot0_en;
-  assign o_slot_rd0_slot = side_r[SIDE_READ_STAGE].slot;
-  assign o_slot_rd0_addr = side_r[SIDE_READ_STAGE].group;
-  assign o_slot_rd2_en = side_r[SIDE_READ_STAGE].slot2_en;
-  assign o_slot_rd2_slot = side_r[SIDE_READ_STAGE].slot;
-  assign o_slot_rd2_addr = side_r[SIDE_READ_STAGE].group;
-  assign o_exc_rd_en = side_r[SIDE_READ_STAGE].exc_en;
-  assign o_exc_rd_addr = {side_r[SIDE_READ_STAGE].link, side_r[SIDE_READ_STAGE].group[5:3]};
+  tce_refill_reader #(
+      .EXCISION_EN(EXCISION_EN)
+  ) u_reader (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_words(words),
+      .i_launch(ls_launch),
+      .i_launch_id(launch_id),
+      .i_record(records),
+      .o_reads_left(ls_reads_left),
+      .o_ls_req(o_ls_req),
+      .o_ls_ant(o_ls_ant),
+      .o_ls_stream(o_ls_stream),
+      .o_ls_group(o_ls_group),
+      .o_slot_rd0_en(o_slot_rd0_en),
+      .o_slot_rd0_slot(o_slot_rd0_slot),
+      .o_slot_rd0_addr(o_slot_rd0_addr),
+      .o_slot_rd2_en(o_slot_rd2_en),
+      .o_slot_rd2_slot(o_slot_rd2_slot),
+      .o_slot_rd2_addr(o_slot_rd2_addr),
+      .o_exc_rd_en(o_exc_rd_en),
+      .o_exc_rd_addr(o_exc_rd_addr),
+      .o_arrive(arrive)
+  );
 
   // Alignment to e_F
   tce_refill_front #(
@@ -632,8 +401,8 @@ module tce_refill
       .i_group(arrive.group),
       .i_first(arrive.first),
       .i_last(arrive.last),
-      .i_shift_value(record_shift_value_r[arrive.id]),
-      .i_shift_previous(record_shift_previous_r[arrive.id]),
+      .i_shift_value(record_shift_value[arrive.id]),
+      .i_shift_previous(record_shift_previous[arrive.id]),
       .i_use_excised(arrive.exc_en),
       .i_ls_value(i_ls_value),
       .i_ls_known(i_ls_known),
@@ -702,13 +471,13 @@ module tce_refill
   assign inverse_data = interp_valid ? interp_data : refill_data_r;
 
   assign inverse_tag = '{
-          link: record_r[inverse_id].link,
-          slot: record_r[inverse_id].slot,
-          iter: record_r[inverse_id].iter,
+          link: records[inverse_id].link,
+          slot: records[inverse_id].slot,
+          iter: records[inverse_id].iter,
           inverse: 1'b1,
           final_pass: 1'b0,
-          known_count: record_r[inverse_id].known_count,
-          exponent: record_exp_r[inverse_id],
+          known_count: records[inverse_id].known_count,
+          exponent: record_exp[inverse_id],
           halve: n_bits,
           start_word: start_word
       };
@@ -729,17 +498,17 @@ module tce_refill
         .i_beta(i_cfg.beta),
         .i_sigma2_floor(i_cfg.sigma2_floor),
         .i_accept(ls_accept),
-        .i_accept_id(ls_tail_r[ID_W-1:0]),
+        .i_accept_id(accept_id),
         .i_sigma2(i_ls_job.sigma2),
-        .i_exp_valid(derive_valid_r),
-        .i_exp(derive_exp_r),
+        .i_exp_valid(derive_valid),
+        .i_exp(derive_exp),
         .o_threshold(threshold_r),
         .o_no_excise(no_excise_r)
     );
 
     for (genvar job = 0; job < LS_JOBS; job++) begin : g_record
-      assign record_link[job] = record_r[job].link;
-      assign record_known_count[job] = record_r[job].known_count;
+      assign record_link[job] = records[job].link;
+      assign record_known_count[job] = records[job].known_count;
     end
 
     tce_refill_excise #(
@@ -832,16 +601,10 @@ module tce_refill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fft_accept |-> i_fft_job.kind == JOB_FFT);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ls_launch |-> !read_active_r || read_left_r == (WORD_W + 1)'(1));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       order_count <= (ORDER_W + 1)'(ORDER_DEPTH));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {pending_launch, excise_launch, slip_launch}
   ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ls_launch |-> busy_r[launch_id] && !launched_r[launch_id]);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ls_tail_r - ls_head_r <= (ID_W + 1)'(LS_JOBS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reserve_ls || reserve_fft |-> reserve_offset + reserve_latency + time_t'(words) <=
       time_t'((1 << TIME_W) - 1));
@@ -864,11 +627,6 @@ module tce_refill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_feed_valid |-> o_feed_first == (block_left_r == '0));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) block_left_r != '0 |-> o_feed_valid);
-
-  // Slot and excision reads share one issue stage
-  if (EXC_RD_LATENCY != SLOT_RD_LATENCY || SLOT_RD_LATENCY > LS_LATENCY) begin : g_latency_check
-    $error("tce_refill: slot and excision reads must have one latency, below LS_LATENCY");
-  end
 
 `ifndef SYNTHESIS
   // Every block starts exactly at the cycle it was given
