@@ -17,7 +17,7 @@ PARAMS_no_excision := EXCISION_EN=0
 PARAMS_one_bank := NUM_BANKS=1
 
 # Units whose mutants run in CI
-MUTANT_UNITS :=
+MUTANT_UNITS := xform tapdet csr mem seq ingest out refill
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_COUNT := 30
 MUTANT_SEED := 1
@@ -39,7 +39,9 @@ need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 ci:
 	@$(MAKE) lint
 	@$(MAKE) elab
+	@$(MAKE) formal
 	@$(MAKE) mutants-ci
+	@$(MAKE) coverage
 	@$(MAKE) test
 
 # Lint

@@ -1,0 +1,133 @@
+# Tundra-CE
+
+Tundra-CE is a MIMO-OFDM channel-estimation engine for a four-antenna access
+point. It sits between the receive FFT and the MIMO detector, takes up to four
+training symbols on four receive antennas, and returns a denoised frequency
+response for each of the 16 transmit-receive links, with every link's tap
+count and flags and a noise variance per antenna. The algorithm is the
+iterative DFT-based estimator of "An Efficient Iterative DFT-Based Channel
+Estimation for MIMO-OFDM Systems on Multipath Channels" (section III), in
+fixed point, with null-tone interpolation, a single-scan tap count, a
+precursor window and narrowband-interference excision. The RTL is
+SystemVerilog for one 320 MHz clock on ASAP7.
+
+```
+ s_axis (192 b) --> tce_ingest --raw words--> tce_mem: raw planes, 2 banks
+                        ^                         |
+                        +------ LS port <---------+
+                        |
+  tce_refill <----------+  H_LS, known flags
+    | feed, 8 samples per cycle
+    v
+  tce_xform --8 samples per cycle, block exponent--> tce_mem: slots / estimate
+    |
+    +--> tce_tapdet (noise region, three-tap scan, decision, noise variance)
+
+  tce_seq: link jobs, 8 slots, iterations, bank moves
+  tce_out: estimate --> m_axis (128 b) to the detector
+  tce_csr: APB4 registers, shadow and active sets, counters, interrupt
+```
+
+## Features
+
+- 64, 128, 256 or 512 tones per packet, prefix N/4 or N/8, 1 to 4 receive
+  antennas, streams and training symbols, 1 to 4 iterations.
+- Training quadrants and the plus-or-minus-one cover matrix come from
+  software tables. Nsym = 3 with two or three streams uses the cover's
+  least-squares inverse.
+- 12-bit I/Q in at one beat (two tones on four antennas) per cycle, 16-bit
+  I/Q out at one beat (one tone of four links) per cycle.
+- Null, erased and excised tones are interpolated, never zero-filled. The tap
+  count comes from one three-tap energy scan against the largest noise tap.
+- Low-confidence flags (NOISE_ONLY, LONG, EXCESS, NO_TONES), a precursor
+  window for timing offsets, an echo test beyond the prefix, saturation and
+  erasure counts.
+- Malformed training aborts with a cause code and no partial estimate, with
+  no recovery time. A packet with both banks full is dropped with NO_BANK.
+- Double-buffered estimate memory. Register writes are shadowed and take
+  effect through an apply snapshot.
+- Parameters `EXCISION_EN = 0` and `NUM_BANKS = 1` give the two reduced
+  builds.
+
+The ports, registers and the exact arithmetic are in
+[doc/interface.rst](doc/interface.rst). The unit structure is in
+[doc/design.rst](doc/design.rst), verification in
+[doc/verification.rst](doc/verification.rst), and the review findings in
+[doc/design_review.rst](doc/design_review.rst). Software sees the block
+through [sw/tce_regs.h](sw/tce_regs.h).
+
+## Running the tests
+
+```
+make ci
+```
+
+This runs `lint`, `elab`, `formal`, the mutants of the units listed in the
+Makefile, `coverage` and `test`, and ends with the test total
+`N passed, N failed`. `.ci/run` installs what
+is missing and calls exactly this command. Other targets:
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator -Wall and slang on the default, `EXCISION_EN=0` and `NUM_BANKS=1` builds |
+| `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
+| `make test` | model self-test, `tb_xform`, `tb_tapdet` and every case of `dv/tests/cases` on its builds |
+| `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate) |
+| `make accept` | acceptance runs on the RTL (long, outside CI) |
+| `make synth` | ASAP7 synthesis and timing at 320 MHz (`UNIT=tce_xform` for the engine alone) |
+| `make pnr` | the OpenROAD flow to routing |
+| `make mutants` | planted-fault runs from `dv/mutants.tsv` |
+| `make formal` | SymbiYosys proof of the bank state machine |
+| `make coverage` | line and branch coverage of every test, 90% target, exclusions in `dv/coverage_waivers.txt` |
+
+## Measured results
+
+Every figure names the make target that measured it. Targets are the
+requirements' own figures.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | 871 cycles with BETA = 0; 1,043 to 1,346 cycles over ten channels with BETA at its reset value (missed, see known issues) | `make test` (`latency_n64`, `latency_excision`) |
+| Same, N = 512 | 9,000 cycles | 6,373 cycles with BETA = 0; 6,809 to 7,790 with BETA at its reset value | `make test` (`latency_n512`, `latency_excision`) |
+| Transform engine latency, first word in to first word out | 2 N/8 + 32 | 33, 53, 86 and 151 cycles at N = 64, 128, 256 and 512 | `make test` (`tb_xform`) |
+| Accuracy, RTL NMSE against the double-precision model, 0 to 30 dB, 5/8/12 taps, N = 64 and 512, 208 channels per point | within 0.5 dB | largest difference +0.29 dB, met at all 42 points | `make accept` |
+| Tap count against the double-precision model, 10 dB and above | 95% | 99.6% (6,215 of 6,240), misses printed | `make accept` |
+| Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | 54 of 56 points met; worst +1.12 dB (N = 64, 0 dB, four tones) and +1.02 dB (N = 512, 10 dB, four tones) | `make accept` |
+| Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
+| tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
+| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,496 cells, 51 macros (16 fakeram7_256x256, 8 fakeram7_64x256, 9 fakeregfile_128x64, 18 fakeregfile_32x46), 147,451 um2, worst setup slack +1,269 ps before placement | `make synth` |
+| Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.0% of branches, 57 of 57 cover points | `make coverage` |
+| Planted faults (mutants) | 30, at most two waived | 28 killed, 2 proved equivalent by reading and waived with their reasons | `make mutants` |
+
+The model alone (`make model`) shows the same accuracy and tap-count
+results on one link with one symbol. The synthesis slack is the flow's
+estimate before placement, with no wires and no clock tree. No layout has
+been run yet, so no figure here is post-route, and hold has not been timed.
+The whole block is well past 40,000 cells, so layout will run unit by unit
+from `syn/config.mk` with `UNIT` set.
+
+## Known issues
+
+Each line is a missed target, a failing test kept in the suite, or a
+feature or check not yet built.
+
+- Latency with excision at the reset BETA: a false excision at low SNR
+  extends a link by two iterations, and the N = 64 figure reaches 1,346
+  cycles against 1,280 on the `latency_excision` set (known-issue case). With
+  BETA = 0 it is 871 cycles.
+- Interference: 2 of 56 acceptance points are above the 1 dB limit, +1.12 dB
+  at N = 64, 0 dB, four tones and +1.02 dB at N = 512, 10 dB, four tones
+  (`make accept`). Two threshold changes were tried (see the review table).
+- The plan's link-loop budget at N = 64 (128 cycles from one inverse feed of
+  a link to its next) is about 132 cycles with an excision pass in the loop,
+  measured in a unit harness. `make test` does not print it.
+- No layout (`make pnr`) and no hold timing yet. The release checks on the
+  synthesized netlist (one top-level test, and leaving reset from X in
+  Icarus) have no target yet, and Icarus does not parse the package's
+  struct-constant syntax.
+- The formal proof covers the bank state machine alone, at two banks. Its
+  progress bound (every claimed bank FREE or READY within 34 cycles with fair
+  inputs) exists only as a formal assertion, because with IDLE_LIMIT = 0 a
+  packet can stay in INGEST without limit in simulation.
+- The engine's block exponent is 8 bits and would wrap outside -128 to 127.
+  No reachable input drives it there, but the specification gives no range.
