@@ -135,6 +135,14 @@ word leaves at most 2 * N/8 + 32 cycles after the first input word, and never
 before the last input word has entered. ``i_n_log`` changes only while
 ``o_idle`` is high.
 
+The engine is built as eight single-path delay-feedback lanes running the
+per-lane transform on each stride-8 sequence, seven cross-lane twiddle
+multipliers, the radix-8 butterfly across the lanes and the reorder buffer,
+eight fakeregfile banks with a skewed layout so that a column write and a row
+read each touch every bank once. Smaller N enter the lanes further down the
+delay chain. The first output word leaves 33, 53, 86 and 151 cycles after the
+first input word at N = 64, 128, 256 and 512 (``make test``, ``tb_xform``).
+
 The top routes each output word by its tag: inverse blocks and non-final
 forward blocks go to the slot ``tag.slot`` at ``o_word``, and final forward
 blocks go to the estimate of ``tag.link``. Inverse blocks also go to
@@ -219,8 +227,13 @@ Output
 bank's records, then walks the tone map's used tones in increasing order,
 reading the four estimate macros at one address per tone and beat. It
 converts each link to the output format, counts saturated samples and sends
-one beat per cycle while the detector is ready. The TLAST handshake releases
-the bank and hands the packet figures to csr.
+one beat per cycle while the detector is ready. Beats pass a seven-stage read
+and conversion pipeline into an eight-entry FIFO, and a credit count stops
+issue before the FIFO could overflow, so a stall never loses a read in flight.
+The next used tone is found one tone ahead from a mask over the 64 groups of
+eight tones, so null regions cause no bubble. The TLAST handshake releases the
+bank and hands the packet figures to csr, and the next packet's header starts
+about nine cycles later.
 
 Timing rules
 ------------

@@ -259,7 +259,8 @@ Results
 ~~~~~~~
 
 These figures were measured by ``make accept`` with the defaults above (98
-runs, 208 channels per point).
+runs, 208 channels per point), with the signal-level floor of the excision
+threshold in place.
 
 .. list-table::
    :header-rows: 1
@@ -274,25 +275,24 @@ runs, 208 channels per point).
      - +0.29 dB at N = 64, 5 taps, 30 dB
    * - Tap count
      - 95%
-     - met, 6,205 of 6,240 links agree (99.4%)
+     - met, 6,215 of 6,240 links agree (99.6%)
      - 97.1% at N = 512, 5 taps, 30 dB
    * - Interference
      - 1 dB
-     - missed at 10 of 56 points
-     - +2.31 dB at N = 512, 30 dB, one interferer tone
+     - missed at 2 of 56 points
+     - +1.12 dB at N = 64, 0 dB, four interferer tones
    * - Bit-exactness
      - every beat
      - every packet of the 98 runs matches the model
      -
 
-The interference figure is a known issue. The double-precision model degrades
-by the same amount at the worst points (+2.34 dB at N = 512 and 30 dB), so the
-loss comes from the algorithm at the reset ``BETA`` and not from the fixed-point
-arithmetic. The clean runs at N = 512 already excise about one tone per link,
-which shows that excision at this threshold also removes good tones when the
-estimate's own error is large against the link noise. The other misses are
-N = 512 at 10 to 20 dB (up to +1.18 dB) and N = 64 at 0 dB with four
-interferer tones (+1.12 dB).
+The interference figure is a known issue. The other point above the limit is
+N = 512 at 10 dB with four tones (+1.02 dB, where the double-precision model
+gives +0.65 dB). At N = 64 and 0 dB the double-precision model degrades by the
+same +1.12 dB, so that loss comes from the algorithm at the reset ``BETA``.
+Four interferer tones inflate sigma2 in the first iteration, which is the
+limit on ``BETA`` that the review table describes. The clean runs at N = 512
+excise about one tone per link at 0 to 10 dB and none from 25 dB on.
 
 Coverage
 --------
