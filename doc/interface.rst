@@ -686,13 +686,9 @@ tap decision, a window and a forward transform. The forward transform's
 output, H_W at exponent e_W, is the estimate after the last iteration and the
 previous estimate of the next one.
 
-An iteration whose excision pass excises a tone restarts the refinement from
-an interpolated spectrum, so the link then runs at least Niter - 1 more
-iterations after it, but never more than 2 Niter iterations in all. For
-example, with Niter = 3 a link whose pass excises in iteration 2 runs
-iterations 3 and 4, and one that excises again in iteration 4 runs iterations
-5 and 6 and stops there. A packet without excisions runs exactly Niter
-iterations per link.
+Every link runs exactly Niter iterations, whatever its excision passes find,
+so the run length of a packet never depends on the data. The only exception
+is a link that loses its last known tone, which ends at once (see below).
 
 Excision pass
 ~~~~~~~~~~~~~

@@ -69,7 +69,7 @@ module tce_seq
 );
 
   localparam int LINK_COUNT_W = LINK_W + 1;
-  localparam int ITER_W = 3;
+  localparam int ITER_W = 2;
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
@@ -245,7 +245,7 @@ module tce_seq
     job.ant = rec.ant;
     job.stream = rec.stream;
     job.slot = rec.slot;
-    job.iter = rec.iteration > ITER_W'(3) ? 2'd3 : rec.iteration[1:0];
+    job.iter = rec.iteration;
     job.final_pass = kind == JOB_FFT && rec.remaining == '0;
     job.interp = rec.interp;
     job.known_count = rec.known_count;
@@ -303,25 +303,6 @@ module tce_seq
     end
     start_empty = antenna_empty_r[next_ant_r];
     start_link  = state_r == SEQ_RUN && more_links_r && (start_empty || slot_free);
-  end
-
-  // A pass that excises asks for at least Niter - 1 more iterations, within
-  // 2 Niter in all. The link is in iteration i = iteration + 1 here, and the
-  // cap 2 Niter - i never goes negative because a link stops at 2 Niter.
-  logic [ITER_W-1:0] excise_remaining;
-  logic [ITER_W-1:0] excise_iteration;
-  logic [  ITER_W:0] extension_cap;
-  logic [ITER_W-1:0] extension_floor;
-  logic [ITER_W-1:0] extended;
-
-  always_comb begin
-    excise_remaining = link_r[i_excise_result.link].remaining;
-    excise_iteration = link_r[i_excise_result.link].iteration;
-    extension_cap = {1'b0, niter_m1_r, 1'b1} - {1'b0, excise_iteration};
-    extension_floor = excise_remaining > ITER_W'(niter_m1_r) ? excise_remaining :
-        ITER_W'(niter_m1_r);
-    extended = {1'b0, extension_floor} > extension_cap ? extension_cap[ITER_W-1:0] :
-        extension_floor;
   end
 
   // Unsigned floating compare, zero below every other value
@@ -407,7 +388,6 @@ module tce_seq
         rec.last_known = i_excise_result.last_known;
         rec.excised = rec.excised + i_excise_result.excised_new;
         rec.interp = i_excise_result.excised_new != '0;
-        if (i_excise_result.excised_new != '0) rec.remaining = extended;
         if (i_excise_result.known_count == '0) begin
           rec = finish_empty(rec, lmin_r);
         end else begin
@@ -645,12 +625,10 @@ module tce_seq
         link_r[l].phase == LINK_DONE && !link_r[l].flags.no_tones |->
         link_r[l].taps >= lmin_r);
 
-    // Niter to 2 Niter iterations, and a tone-bearing link ends with none left
+    // Exactly Niter iterations, and a tone-bearing link ends with none left
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         state_r == SEQ_RUN && link_r[l].phase != LINK_IDLE |->
-        {1'b0, link_r[l].iteration} + {1'b0, link_r[l].remaining} >= (ITER_W + 1)'(niter_m1_r) &&
-        {1'b0, link_r[l].iteration} + {1'b0, link_r[l].remaining} <=
-        {1'b0, niter_m1_r, 1'b1});
+        {1'b0, link_r[l].iteration} + {1'b0, link_r[l].remaining} == (ITER_W + 1)'(niter_m1_r));
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         link_r[l].phase == LINK_DONE && !link_r[l].flags.no_tones |->
         link_r[l].remaining == '0);
@@ -667,11 +645,9 @@ module tce_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fft_job_valid |->
       o_fft_job.final_pass == (link_r[o_fft_job.link].remaining == '0) &&
-      o_fft_job.iter == (link_r[o_fft_job.link].iteration > ITER_W'(3) ? 2'd3 :
-      link_r[o_fft_job.link].iteration[1:0]));
+      o_fft_job.iter == link_r[o_fft_job.link].iteration);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ls_job_valid |-> o_ls_job.iter == (link_r[o_ls_job.link].iteration > ITER_W'(3) ? 2'd3 :
-      link_r[o_ls_job.link].iteration[1:0]));
+      o_ls_job_valid |-> o_ls_job.iter == link_r[o_ls_job.link].iteration);
 `endif
 
 endmodule

@@ -102,8 +102,6 @@ def run_link_fixed(ls_vi, ls_vq, e_ls, known, cfg, excision_en=True):
                                   excised=excised)
                     trace.append(step)
                     return result
-                if removed:
-                    remaining = min(max(remaining, cfg.niter - 1), 2 * cfg.niter - iteration)
 
         # feed for the inverse transform
         if iteration == 1 or removed:
@@ -190,8 +188,6 @@ def run_link_double(h_ls, known, cfg, excision_en=True):
                     result.update(taps=cfg.lmin, flags=fixed.FLAG_NO_TONES, sigma2=math.inf,
                                   excised=excised, response=np.zeros(size, dtype=complex))
                     return result
-                if removed:
-                    remaining = min(max(remaining, cfg.niter - 1), 2 * cfg.niter - iteration)
 
         if iteration == 1 or removed:
             feed = _interpolate_float(h_ls, known)
