@@ -204,16 +204,16 @@ For each link with K > 0, in iteration i:
 5. The engine output goes back to the slot, or to the estimate in the last
    iteration.
 
-The link loop runs Niter times, extended after an excising pass as the
-specification states, so a link can run up to 2 Niter iterations. The job and
-tag field ``iter`` holds min(i - 1, 3), which is all refill needs (0 for the
-first iteration, 1 for the first excision pass).
+The link loop runs exactly Niter times. The job and tag field ``iter``
+holds i - 1. Refill reads the excision state from the second pass of a link
+on (``iter`` of 2 or more) and in every inverse feed after the first.
 
 Eight slots let eight links be in flight. The sequencer starts links in
 order, gives each a free slot, and frees the slot when the final forward
 block leaves the engine. It keeps the engine input busy by choosing among the
-links whose next job is ready. At N = 64 one loop must take at most 128
-cycles, so that eight links fill the engine.
+links whose next job is ready. At N = 64 the engine stays busy only if one
+loop takes at most about 128 cycles. A loop with an excision pass takes a
+little longer, which the latency figures of the specification absorb.
 
 When every link is done and every final noise is in, seq starts tapdet's
 antenna noise step, stores the results in the bank's record and pulses
