@@ -292,7 +292,8 @@ class Generator:
                 tones = spec.get("tones", list(range(cfg.size)))
             for n in symbols:
                 erase[n, spec["antenna"], tones] = True
-        interferers = [(spec["tones"], spec.get("level_db", 20.0)) for spec in step.get("interferers", [])]
+        interferers = [(spec["tones"], spec.get("level_db", 20.0), spec.get("signs"))
+                       for spec in step.get("interferers", [])]
         yi, yq, erase, _ = stim.receive(self.rng, cfg, response, step.get("snr_db", 25.0),
                                         step.get("backoff", 8.0), interferers, erase)
         return yi, yq, erase
@@ -341,6 +342,21 @@ class Generator:
                 self.run(during[index])
         if latency:
             self.emit("LATCHECK %d %s" % (latency["limit"], latency["label"]))
+        if step.get("excise_every_pass"):
+            self.check_every_pass(label or (latency or {}).get("label", ""))
+
+    def check_every_pass(self, label):
+        """Fails the case unless every link of the last packet excised in every pass."""
+        if not self.block.outbox or self.block.outbox[-1].result is None:
+            raise CaseError("packet %s: no estimate to check for excisions" % label)
+        packet = self.block.outbox[-1]
+        cfg = packet.cfg
+        counts = []
+        for link in packet.result["links"][:cfg.nrx * cfg.nss]:
+            counts.append([step["removed"] for step in link["trace"] if step["iteration"] > 1])
+        if cfg.niter < 2 or any(len(row) != cfg.niter - 1 or 0 in row for row in counts):
+            raise CaseError("packet %s: not every link excises in every pass: %s" % (label, counts))
+        self.comment("packet %s excises per link and pass: %s" % (label, counts))
 
     def op_random_packets(self, step):
         """Back-to-back packets with random configurations and tone maps."""

@@ -113,10 +113,20 @@ def receive(rng, cfg, response, snr_db=30.0, backoff=8.0, interferers=(), erase=
         full[:, cfg.nrx:] = signal_power ** 0.5 * (rng.standard_normal(spare)
                                                    + 1j * rng.standard_normal(spare))
 
-    for tones, level_db in interferers:
+    # An interferer without signs takes a random phase in every symbol. With
+    # signs it keeps one random phase per antenna and flips by the sign of
+    # each symbol, so (1, 1, 1, -1) reaches every link of a 4 x 4 Hadamard
+    # cover at exactly its level.
+    for interferer in interferers:
+        tones, level_db = interferer[0], interferer[1]
+        signs = interferer[2] if len(interferer) > 2 else None
         level = np.sqrt(signal_power * 10 ** (level_db / 10))
         for k in tones:
-            phase = np.exp(2j * np.pi * rng.random((cfg.nsym, 4)))
+            if signs is None:
+                phase = np.exp(2j * np.pi * rng.random((cfg.nsym, 4)))
+            else:
+                phase = (np.asarray(signs, dtype=float)[:cfg.nsym, None]
+                         * np.exp(2j * np.pi * rng.random(4))[None, :])
             full[:, :, k] += level * phase
 
     yi = np.rint(full.real).astype(np.int64)
