@@ -127,15 +127,19 @@ The other keys belong to the generator.
    * - ``packet``
      - ``kind`` (``channel``, ``noise``, ``railed``), ``channel`` (``taps``,
        ``offset``, ``extra`` as [delay, amplitude] pairs), ``snr_db``,
-       ``backoff``, ``rms``, ``interferers`` (``tones``, ``level_db``),
-       ``erase`` (``antenna``, ``symbols``, ``tones`` or ``fraction``),
-       ``abort`` (``cause``, ``at``, ``tail``), ``cut``, ``gaps``,
-       ``during``, ``latency``, ``label``
+       ``backoff``, ``rms``, ``interferers`` (``tones``, ``level_db``,
+       ``signs``), ``erase`` (``antenna``, ``symbols``, ``tones`` or
+       ``fraction``), ``abort`` (``cause``, ``at``, ``tail``), ``cut``,
+       ``gaps``, ``during``, ``latency``, ``excise_every_pass``, ``label``
      - one packet with the active configuration. ``abort`` tampers with beat
        ``at`` (``first``, ``middle``, ``before_last``, ``last`` or a number)
        and keeps the ``rest``, ``none`` or a number of the beats after it.
        ``cut`` sends only the first beats. ``gaps`` and ``during`` put idle
-       cycles or further steps after a beat.
+       cycles or further steps after a beat. An interferer takes a random
+       phase on each symbol and antenna, or with ``signs`` one phase per
+       antenna times the sign of each symbol. ``excise_every_pass`` makes
+       generation fail unless every link of the packet excises a tone in
+       every iteration after the first.
    * - ``random_packets``
      - ``count``, ``n_log``
      - configurations, tone maps and training drawn from the seed, one
@@ -225,7 +229,12 @@ channels, noise and training of the accuracy run at the same point, so the
 difference shows the effect of the interferer alone.
 
 Each tap-count miss is printed with its profile, size, SNR, channel and both
-counts. A missed figure is reported with its worst point and does not fail the
+counts. For the runs without an interferer, the command prints the mean and
+largest number of tones excised per link at each size and SNR, taken from
+the header link records, to show how often noise alone trips the excision
+threshold. It also prints the register words of every run and fails if the
+runs did not all use the same words apart from ``N_LOG``. A missed figure is
+reported with its worst point and does not fail the
 command. The command fails when a run cannot complete, which covers a failed
 build, a wall-clock time-out, the testbench watchdog and a dump that is
 missing, cut short or malformed.
@@ -241,7 +250,8 @@ missing, cut short or malformed.
      - channels per point, rounded up to whole packets of 16 links
    * - ``--quick``
      - off
-     - 20 channels per point (two packets), a smoke run of about two minutes
+     - 20 channels per point (two packets), a smoke run of about three minutes
+       on two cores
    * - ``--jobs``
      - 2
      - runs in parallel

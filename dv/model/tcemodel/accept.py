@@ -31,6 +31,13 @@ HEADER_BEATS = 6
 BEATS_PER_TONE = LINKS // 4
 BACKOFF = 8.0
 
+# Register settings of every run, clean or jammed. All but N_LOG are the reset
+# values.
+REGISTERS = dict(cp_eighth=0, nrx=NRX, nss=NSS, nsym=NSYM, niter=NITER, precursor=0, lmin=1,
+                 out_scale=0, beta=0x600, long_ratio=0x18, sigma2_floor=[0, 0], cover=0x6CA0)
+REGISTER_WORDS = (("CFG0", 0x010), ("CFG1", 0x014), ("CFG2", 0x018), ("SIGMA2_FLOOR", 0x01C),
+                  ("COVER", 0x024))
+
 INTERFERER_DB = 20.0
 INTERFERER_TONES = (1, 2, 3, 4)
 INTERFERENCE_PROFILE = 8
@@ -96,11 +103,10 @@ def generate(point, seed, folder):
     generator.run([
         dict(op="reset"),
         dict(op="sink", percent=100),
-        dict(op="config", n_log=point.n_log, cp_eighth=0, nrx=NRX, nss=NSS, nsym=NSYM,
-             niter=NITER, precursor=0, lmin=1, out_scale=0, beta=0x600, long_ratio=0x18,
-             sigma2_floor=[0, 0], cover=0x6CA0, tone_map="standard", training=training),
+        dict(op="config", n_log=point.n_log, tone_map="standard", training=training, **REGISTERS),
     ])
     cfg = block_model.config_from_registers(generator.block.active)
+    registers = {name: generator.block.active[addr] for name, addr in REGISTER_WORDS}
     used = np.flatnonzero(cfg.used())
 
     records = []
@@ -130,7 +136,7 @@ def generate(point, seed, folder):
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "script.txt").write_text("\n".join(generator.lines) + "\n")
     (folder / "expected.txt").write_text(gen.render_expected(generator.expected))
-    return cfg, used, records
+    return cfg, used, records, registers
 
 
 # RTL output
@@ -273,7 +279,7 @@ def run_point(task):
     started = time.time()
     result = dict(point=point, error=None)
     try:
-        cfg, used, records = generate(point, options["seed"], folder)
+        cfg, used, records, registers = generate(point, options["seed"], folder)
         watchdog = 200000 + 50000 * point.packets
         closing, code = simulate(Path(options["binary"]), folder, options["seed"], watchdog,
                                  options["timeout"])
@@ -289,7 +295,7 @@ def run_point(task):
         return result
 
     rtl_error = double_error = power = 0.0
-    excised = 0
+    excised = []
     mismatched_packets = 0
     taps = []
     for index, (beats, record) in enumerate(zip(received, records)):
@@ -304,12 +310,12 @@ def run_point(task):
         rtl_error += float(np.sum(np.abs(response[:, used] - truth) ** 2))
         double_error += float(np.sum(np.abs(record["double"][:, used] - truth) ** 2))
         power += float(np.sum(np.abs(truth) ** 2))
-        excised += sum(rtl_excised)
+        excised += rtl_excised
         for link in range(LINKS):
             taps.append((index * LINKS + link, rtl_taps[link], record["double_taps"][link]))
 
     result.update(rtl=rtl_error / power, double=double_error / power, taps=taps,
-                  excised=excised, checks=closing, exit=code, mismatched=mismatched_packets,
+                  excised=excised, registers=registers, checks=closing, exit=code, mismatched=mismatched_packets,
                   seconds=time.time() - started)
     return result
 
@@ -395,13 +401,58 @@ def interference_table(clean, jammed):
         channels = point.packets * LINKS
         print("%5g %5d %6d %8d %9.2f %9.2f %+8.2f %+8.2f %8.2f %8.2f" % (
             point.snr, point.size, point.tones, channels, db(reference["rtl"]), db(result["rtl"]),
-            degradation, double_degradation, result["excised"] / channels,
-            reference["excised"] / channels))
+            degradation, double_degradation, sum(result["excised"]) / channels,
+            sum(reference["excised"]) / channels))
     print("  degrad.: RTL NMSE with the interferer less the RTL NMSE without it")
     print("  double: the same difference for the double-precision model")
     print("  excised, clean: tones excised per link with and without the interferer (RTL header)")
     print()
     return figures
+
+
+def excision_table(results):
+    """Prints the tones excised per link on clean channels, per size and SNR."""
+    print("Excisions without an interferer: tones excised per link (RTL header), mean and largest")
+    print("%5s %5s %13s %13s %13s %13s %9s" % ("N", "SNR", "5 taps", "8 taps", "12 taps", "all",
+                                               "links > 0"))
+    rows = {}
+    for result in results:
+        point = result["point"]
+        if point.tones or result["error"]:
+            continue
+        rows.setdefault((point.size, point.snr), {})[point.taps] = result["excised"]
+    for (size, snr), by_taps in sorted(rows.items()):
+        cells = []
+        for taps in PROFILE_TAPS + (None,):
+            counts = sum(by_taps.values(), []) if taps is None else by_taps.get(taps)
+            cells.append("%6.3f %6d" % (np.mean(counts), max(counts)) if counts else "%13s" % "-")
+        everything = sum(by_taps.values(), [])
+        share = 100.0 * sum(1 for count in everything if count) / len(everything)
+        print("%5d %5g %s %8.1f%%" % (size, snr, " ".join(cells), share))
+    print("  links > 0: share of links with at least one excised tone, over every profile")
+    print()
+
+
+def settings(results):
+    """Prints the iteration count and register words; returns False if runs differ."""
+    words = {}
+    for result in results:
+        if result["error"]:
+            continue
+        registers = dict(result["registers"])
+        registers["CFG0"] &= ~0x3
+        words.setdefault(tuple(sorted(registers.items())), []).append(result["point"].name)
+    reset = {name: block_model.SHADOW[addr][1] for name, addr in REGISTER_WORDS}
+    reset["CFG0"] &= ~0x3
+    for key in words:
+        text = ", ".join("%s 0x%08x%s" % (name, value, "" if value == reset[name] else " (not reset)")
+                         for name, value in key)
+        at_reset = all(value == reset[name] for name, value in key)
+        print("registers: %s, %s, %d runs" % (
+            text, "all at reset but N_LOG" if at_reset else "N_LOG per size", len(words[key])))
+    print("iterations: %d, the same in every run with and without the interferer" % NITER
+          if len(words) == 1 else "registers: the runs used %d different settings" % len(words))
+    return len(words) <= 1
 
 
 def verdict(incomplete, failed):
@@ -511,10 +562,12 @@ def main(argv=None):
     accuracy_figures = accuracy_table(accuracy)
     tap_figures = tap_table(accuracy)
     interference_figures = interference_table(clean, [results[p] for p in jammed_points])
+    excision_table(accuracy + [results[p] for p in extra_clean])
 
     incomplete = [r for r in results.values() if r["error"]]
     mismatched = [r for r in results.values() if not r["error"] and (r["checks"][1] or r["mismatched"])]
     summary(accuracy_figures, tap_figures, interference_figures, incomplete)
+    same_settings = settings(results.values())
     if mismatched:
         names = sorted(r["point"].name for r in mismatched)
         print("bit-exact: %d of %d completed runs differ from the model (%s)"
@@ -525,7 +578,7 @@ def main(argv=None):
     for result in sorted(incomplete, key=lambda r: r["point"].name):
         print("could not complete: %s: %s" % (result["point"].name, result["error"]))
     print("%d runs in %.0f s" % (len(results), time.time() - started))
-    return 1 if incomplete else 0
+    return 1 if incomplete or not same_settings else 0
 
 
 if __name__ == "__main__":

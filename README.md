@@ -99,6 +99,15 @@ requirements' own figures.
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.0% of branches, 57 of 57 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 28 killed, 2 proved equivalent by reading and waived with their reasons | `make mutants` |
 
+The acceptance runs of `make accept` use 4x4 with four training symbols and
+three iterations, CP = N/4, the standard tone map and training drawn per
+point. Every other register keeps its reset value: PRECURSOR 0, LMIN 1,
+OUT_SCALE 0, BETA 6.0 (0x0600), LONG_RATIO 24, SIGMA2_FLOOR 0 and the
+Hadamard COVER, so only N_LOG differs from reset. The runs with and without
+the interferer use the same settings. The command prints the register words
+of every run, checks that they agree, and lists the tones excised per link on
+the channels without an interferer at each size and SNR.
+
 The model alone (`make model`) shows the same accuracy and tap-count
 results on one link with one symbol. The synthesis slack is the flow's
 estimate before placement, with no wires and no clock tree. No layout has
