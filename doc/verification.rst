@@ -128,18 +128,22 @@ The other keys belong to the generator.
      - ``kind`` (``channel``, ``noise``, ``railed``), ``channel`` (``taps``,
        ``offset``, ``extra`` as [delay, amplitude] pairs), ``snr_db``,
        ``backoff``, ``rms``, ``interferers`` (``tones``, ``level_db``,
-       ``signs``), ``erase`` (``antenna``, ``symbols``, ``tones`` or
-       ``fraction``), ``abort`` (``cause``, ``at``, ``tail``), ``cut``,
-       ``gaps``, ``during``, ``latency``, ``excise_every_pass``, ``label``
+       ``signs``, ``antennas``), ``erase`` (``antenna``, ``symbols``,
+       ``tones`` or ``fraction``), ``abort`` (``cause``, ``at``, ``tail``),
+       ``cut``, ``gaps``, ``during``, ``latency``, ``excise_every_pass``,
+       ``excise_last_pass``, ``label``
      - one packet with the active configuration. ``abort`` tampers with beat
        ``at`` (``first``, ``middle``, ``before_last``, ``last`` or a number)
        and keeps the ``rest``, ``none`` or a number of the beats after it.
        ``cut`` sends only the first beats. ``gaps`` and ``during`` put idle
-       cycles or further steps after a beat. An interferer takes a random
-       phase on each symbol and antenna, or with ``signs`` one phase per
-       antenna times the sign of each symbol. ``excise_every_pass`` makes
-       generation fail unless every link of the packet excises a tone in
-       every iteration after the first.
+       cycles or further steps after a beat. An interferer reaches every
+       antenna, or those in ``antennas``. It takes a random phase on each
+       symbol and antenna, or with ``signs`` one phase per antenna times a
+       factor per symbol (one list for all antennas, or one list per
+       antenna). ``excise_every_pass`` makes generation fail unless every
+       link of the packet excises a tone in every iteration after the first.
+       ``excise_last_pass`` (a string of 0 and 1, link 0 first) does the
+       same but names the links that excise in the last iteration.
    * - ``random_packets``
      - ``count``, ``n_log``
      - configurations, tone maps and training drawn from the seed, one

@@ -292,8 +292,8 @@ class Generator:
                 tones = spec.get("tones", list(range(cfg.size)))
             for n in symbols:
                 erase[n, spec["antenna"], tones] = True
-        interferers = [(spec["tones"], spec.get("level_db", 20.0), spec.get("signs"))
-                       for spec in step.get("interferers", [])]
+        interferers = [(spec["tones"], spec.get("level_db", 20.0), spec.get("signs"),
+                        spec.get("antennas")) for spec in step.get("interferers", [])]
         yi, yq, erase, _ = stim.receive(self.rng, cfg, response, step.get("snr_db", 25.0),
                                         step.get("backoff", 8.0), interferers, erase)
         return yi, yq, erase
@@ -342,20 +342,32 @@ class Generator:
                 self.run(during[index])
         if latency:
             self.emit("LATCHECK %d %s" % (latency["limit"], latency["label"]))
-        if step.get("excise_every_pass"):
-            self.check_every_pass(label or (latency or {}).get("label", ""))
+        if step.get("excise_every_pass") or "excise_last_pass" in step:
+            self.check_excisions(label or (latency or {}).get("label", ""),
+                                 step.get("excise_last_pass"))
 
-    def check_every_pass(self, label):
-        """Fails the case unless every link of the last packet excised in every pass."""
+    def check_excisions(self, label, last_pass=None):
+        """Fails the case unless the last packet excised as the step says.
+
+        Every link must excise in every pass but the last. In the last pass
+        every link must excise too, or with `last_pass` (one 0 or 1 per link,
+        link 0 first) exactly the links marked 1.
+        """
         if not self.block.outbox or self.block.outbox[-1].result is None:
             raise CaseError("packet %s: no estimate to check for excisions" % label)
         packet = self.block.outbox[-1]
         cfg = packet.cfg
+        links = cfg.nrx * cfg.nss
         counts = []
-        for link in packet.result["links"][:cfg.nrx * cfg.nss]:
+        for link in packet.result["links"][:links]:
             counts.append([step["removed"] for step in link["trace"] if step["iteration"] > 1])
-        if cfg.niter < 2 or any(len(row) != cfg.niter - 1 or 0 in row for row in counts):
-            raise CaseError("packet %s: not every link excises in every pass: %s" % (label, counts))
+        wanted = [True] * links if last_pass is None else [bit == "1" for bit in last_pass]
+        good = cfg.niter > 1 and len(wanted) == links
+        for row, excises in zip(counts, wanted):
+            good = good and len(row) == cfg.niter - 1 and 0 not in row[:-1]
+            good = good and bool(row and row[-1]) == excises
+        if not good:
+            raise CaseError("packet %s: the excisions per link and pass are %s" % (label, counts))
         self.comment("packet %s excises per link and pass: %s" % (label, counts))
 
     def op_random_packets(self, step):

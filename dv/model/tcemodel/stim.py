@@ -114,20 +114,24 @@ def receive(rng, cfg, response, snr_db=30.0, backoff=8.0, interferers=(), erase=
                                                    + 1j * rng.standard_normal(spare))
 
     # An interferer without signs takes a random phase in every symbol. With
-    # signs it keeps one random phase per antenna and flips by the sign of
-    # each symbol, so (1, 1, 1, -1) reaches every link of a 4 x 4 Hadamard
-    # cover at exactly its level.
+    # signs it keeps one random phase per antenna and scales it by the sign
+    # of each symbol, so (1, 1, 1, -1) puts the same interferer power on every
+    # link of the 4 x 4 Hadamard cover and a row of the cover reaches one
+    # stream alone. Four lists of signs give each antenna its own.
     for interferer in interferers:
         tones, level_db = interferer[0], interferer[1]
         signs = interferer[2] if len(interferer) > 2 else None
+        antennas = interferer[3] if len(interferer) > 3 and interferer[3] is not None else range(4)
+        reached = np.isin(np.arange(4), list(antennas))
         level = np.sqrt(signal_power * 10 ** (level_db / 10))
         for k in tones:
             if signs is None:
                 phase = np.exp(2j * np.pi * rng.random((cfg.nsym, 4)))
             else:
-                phase = (np.asarray(signs, dtype=float)[:cfg.nsym, None]
-                         * np.exp(2j * np.pi * rng.random(4))[None, :])
-            full[:, :, k] += level * phase
+                pattern = np.asarray(signs, dtype=float)
+                pattern = pattern[:cfg.nsym, None] if pattern.ndim == 1 else pattern.T[:cfg.nsym]
+                phase = pattern * np.exp(2j * np.pi * rng.random(4))[None, :]
+            full[:, :, k] += level * phase * reached[None, :]
 
     yi = np.rint(full.real).astype(np.int64)
     yq = np.rint(full.imag).astype(np.int64)
