@@ -142,8 +142,8 @@ The other keys belong to the generator.
        factor per symbol (one list for all antennas, or one list per
        antenna). ``excise_every_pass`` makes generation fail unless every
        link of the packet excises a tone in every iteration after the first.
-       ``excise_last_pass`` (a string of 0 and 1, link 0 first) does the
-       same but names the links that excise in the last iteration.
+       ``excise_last_pass`` (a string of 0 and 1, link 0 first) relaxes the
+       last iteration to exactly the links marked 1.
    * - ``random_packets``
      - ``count``, ``n_log``
      - configurations, tone maps and training drawn from the seed, one
