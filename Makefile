@@ -33,7 +33,7 @@ ELAB_MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_6
 need_tool = command -v $(1) >/dev/null || { echo "$@: $(1) not found on PATH" >&2; exit 1; }
 need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 
-.PHONY: ci lint elab test coverage model accept mutants mutants-ci mutants-draw synth pnr formal clean
+.PHONY: ci lint elab test coverage model accept mutants mutants-ci mutants-draw equiv synth pnr formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 ci:
@@ -132,6 +132,12 @@ mutants-draw:
 mutants:
 	@$(call need_file,$(MUTANT_TABLE))
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" -j $(JOBS)
+
+# eqy proofs of the mutant rows tested by make equiv, also run by make mutants
+equiv:
+	@$(call need_tool,eqy)
+	@$(call need_file,$(MUTANT_TABLE))
+	$(PYTHON) scripts/mutants.py prove --table $(MUTANT_TABLE) -j $(JOBS)
 
 mutants-ci:
 ifeq ($(strip $(MUTANT_UNITS)),)

@@ -18,6 +18,7 @@ UNIT_TESTS = {"xform": "tb_xform", "tapdet": "tb_tapdet"}
 DEFAULT_TEST = "tb_top/default"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "result", "waiver"]
 MAX_WAIVED = 2
+PROOF_TEST = "make equiv"
 
 HEADER = """\
 # Mutant table. Every row is a deliberate test bug: a one-line fault in the RTL
@@ -25,10 +26,12 @@ HEADER = """\
 # never to the design itself. The rows were drawn with shuf from a seeded
 # random source (make mutants-draw) and are run by make mutants.
 # test names the runs that must catch the fault, as scripts/run_tests.py
-# selections separated by spaces (tb_xform, tb_top/default/<case>).
-# result is killed (a failed check, assertion or the cycle watchdog), survived,
-# no-build, timeout, line-gone or error. A survivor gets a new test, or a
-# waiver with its reason in the last column (at most two in the table).
+# selections separated by spaces (tb_xform, tb_top/default/<case>), or make
+# equiv for a row that is proved equivalent with eqy (formal/eqy/tce_mut_<id>.eqy).
+# result is killed (a failed check, assertion or the cycle watchdog),
+# equivalent (proved), survived, not-equivalent, no-build, timeout, line-gone
+# or error. A survivor gets a new test or an equivalence proof, or a waiver
+# with its reason in the last column (at most two in the table).
 """
 
 SKIP_START = re.compile(
@@ -186,9 +189,32 @@ def table_path(name):
     return path if path.is_absolute() else ROOT / path
 
 
+def anchor(row):
+    """The number of the line that holds the row's old text, nearest its recorded number, or None."""
+    source = ROOT / row["file"]
+    lines = source.read_text().splitlines() if source.is_file() else []
+    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda match: abs(match - int(row["line"])))
+
+
 def draw(args):
     table = table_path(args.table)
     rows = read_table(table)
+
+    # Rows keep their faults and move with their lines, and a row leaves only when its line is gone
+    kept = []
+    for row in rows:
+        number = anchor(row)
+        if number is None:
+            print(f"mutants draw: {row['id']} leaves the table, {row['file']}:{row['line']} is gone")
+            continue
+        if number != int(row["line"]):
+            print(f"mutants draw: {row['id']} moves from {row['file']}:{row['line']} to line {number}")
+        row["line"] = number
+        kept.append(row)
+    rows = kept
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = [entry for entry in candidates(ROOT) if (entry[1], entry[2]) not in taken]
     if not pool:
@@ -269,6 +295,61 @@ def verdict(results):
     return "survived"
 
 
+def mutate(row, copy_root):
+    """Writes the row's file with its fault under copy_root, or returns None when its line is gone."""
+    number = anchor(row)
+    if number is None:
+        return None
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    line = lines[number - 1]
+    indent = line[:len(line) - len(line.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target = copy_root / row["file"]
+    target.parent.mkdir(parents=True, exist_ok=True)
+    target.write_text("".join(lines))
+    return number
+
+
+def prove(row, jobs):
+    """Runs the row's eqy proof of the original file against the faulty copy in build/equiv/<id>."""
+    config = ROOT / f"formal/eqy/tce_mut_{row['id'].lower()}.eqy"
+    if shutil.which("eqy") is None:
+        print(f"{row['id']}: eqy not found on PATH")
+        return "error"
+    if not config.is_file():
+        print(f"{row['id']}: {config.relative_to(ROOT)} is missing")
+        return "error"
+    work = ROOT / "build/equiv" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    number = mutate(row, work)
+    if number is None:
+        return "line-gone"
+    row["line"] = number
+    process = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(config)],
+                             cwd=ROOT, capture_output=True, text=True)
+    (work / "eqy.log").write_text(process.stdout + process.stderr)
+    if process.returncode == 0 and "DONE (PASS" in process.stdout:
+        return "equivalent"
+    if "DONE (FAIL" in process.stdout:
+        return "not-equivalent"
+    print(process.stdout[-2000:] + process.stderr[-2000:])
+    return "error"
+
+
+def prove_rows(args):
+    """make equiv: the eqy proofs of the rows whose test is make equiv."""
+    rows = [row for row in read_table(table_path(args.table)) if row["test"] == PROOF_TEST
+            and (not args.ids or row["id"] in args.ids.split(","))]
+    if not rows:
+        raise SystemExit(f"equiv: no row of {args.table} is proved by {PROOF_TEST}")
+    failed = 0
+    for row in rows:
+        result = prove(row, args.jobs)
+        print(f"equiv {row['id']} {row['file']}:{row['line']} {row['operator']}: {result}", flush=True)
+        failed += result != "equivalent"
+    return 1 if failed else 0
+
+
 def run(args):
     table = table_path(args.table)
     if not table.is_file():
@@ -281,33 +362,31 @@ def run(args):
         raise SystemExit(f"mutants: no row of the units '{args.units}' in {args.table}")
 
     # The catching tests must pass on the unchanged tree, or a kill means nothing
-    tests = sorted({test for row in selected for test in row["test"].split()})
-    baseline, results = run_tests(ROOT, tests, args.jobs)
-    if baseline.returncode != 0:
-        print(baseline.stdout)
-        raise SystemExit("mutants: the catching tests fail on the unchanged tree")
+    tests = sorted({test for row in selected if row["test"] != PROOF_TEST for test in row["test"].split()})
+    if tests:
+        baseline, results = run_tests(ROOT, tests, args.jobs)
+        if baseline.returncode != 0:
+            print(baseline.stdout)
+            raise SystemExit("mutants: the catching tests fail on the unchanged tree")
 
     for row in selected:
-        source = ROOT / row["file"]
-        lines = source.read_text().splitlines(keepends=True) if source.is_file() else []
+        if row["test"] == PROOF_TEST:
+            row["result"] = prove(row, args.jobs)
+            print(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {row['result']}", flush=True)
+            write_table(table, rows)
+            continue
 
         # Edits above a drawn line move it, so the nearest line with its text is taken
-        matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
-        if not matches:
+        copy = ROOT / "build/mutants" / row["id"]
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+        number = mutate(row, copy)
+        if number is None:
             row["result"] = "line-gone"
             print(f"{row['id']} {row['file']}:{row['line']}: line-gone")
             write_table(table, rows)
             continue
-        number = min(matches, key=lambda match: abs(match - int(row["line"])))
         row["line"] = number
-
-        copy = ROOT / "build/mutants" / row["id"]
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
-        line = lines[number - 1]
-        indent = line[:len(line) - len(line.lstrip())]
-        lines[number - 1] = indent + row["new"] + "\n"
-        (copy / row["file"]).write_text("".join(lines))
 
         process, results = run_tests(copy, row["test"].split(), args.jobs, ROOT / "build/cases")
         (copy / "run.log").write_text(process.stdout + process.stderr)
@@ -320,10 +399,12 @@ def run(args):
         write_table(table, rows)
 
     killed = sum(row["result"] == "killed" for row in selected)
+    proved = sum(row["result"] == "equivalent" for row in selected)
     waived = [row for row in rows if row["result"] == "survived" and row["waiver"]]
-    open_rows = [row for row in selected if row["result"] != "killed" and not
+    open_rows = [row for row in selected if row["result"] not in ("killed", "equivalent") and not
                  (row["result"] == "survived" and row["waiver"])]
-    print(f"mutants: {killed} killed, {len(waived)} waived, {len(open_rows)} open, of {len(selected)} run")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {len(waived)} waived, "
+          f"{len(open_rows)} open, of {len(selected)} run")
     for row in open_rows:
         print(f"mutants: {row['id']} {row['file']}:{row['line']} is {row['result']}")
     if len(waived) > MAX_WAIVED:
@@ -344,10 +425,16 @@ def main():
     run_parser.add_argument("--ids", default="", help="comma-separated row ids")
     run_parser.add_argument("-j", "--jobs", type=int, default=2)
     run_parser.add_argument("--keep", action="store_true", help="keep the copies' simulation builds")
+    prove_parser = commands.add_parser("prove", help="run the eqy proofs of the rows tested by make equiv")
+    prove_parser.add_argument("--table", default="dv/mutants.tsv")
+    prove_parser.add_argument("--ids", default="", help="comma-separated row ids")
+    prove_parser.add_argument("-j", "--jobs", type=int, default=2)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "prove":
+        return prove_rows(args)
     return run(args)
 
 
