@@ -677,6 +677,54 @@ symbol and tone of the packet. The LS exponent of the antenna's links is
 ``m_LS = sat16(rnd(V, 16 + e))``. A mantissa m at exponent e_W is carried to
 exponent e >= e_W as ``sat16(rnd(m, e - e_W))``.
 
+Every block exponent is a signed 8-bit value, and none of them saturates. The
+table gives the range of each for Niter up to 4. The ranges follow from the
+number formats alone. A transform's renormalization shift sh (see Transform
+below) lies between -15, for a block of zeros, and 6, for a peak at the 22-bit
+limit. An inverse transform therefore returns e_h = e_F + sh - 4, and a
+forward transform with h = 1 to 9 halving stages returns e_W = e_h + h + sh -
+4. One iteration can raise the exponent by at most 13, and every feed starts
+again from e_LS or above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exponent
+     - Carried by
+     - Range
+     - Reason
+   * - e_LS
+     - refill, LS jobs
+     - -14 to -2
+     - A(r) is at most 2048, so bitlen(A(r)) is 0 to 12
+   * - e_F and e_X
+     - refill feeds and excision pass, engine input of an inverse transform
+     - -14 to 37
+     - never below e_LS, and at most 13 i - 15 in iteration i
+   * - e_h
+     - engine output of an inverse transform, sequencer, window feed,
+       engine input of a forward transform
+     - -33 to 39
+     - e_F - 19 to e_F + 2
+   * - e_W
+     - engine output of a forward transform, sequencer, output
+     - -51 to 50
+     - e_h - 18 to e_h + 11, and at most 13 i - 2 in iteration i
+   * - e_W + S
+     - output shift
+     - -83 to 81
+     - S is -32 to 31
+   * - 2 e_X + 8 - F.exponent
+     - excision threshold shift
+     - -147 to 210
+     - F.exponent is -128 to 127
+
+The engine alone accepts input exponents from -33 to 39 with 0 to n halving
+stages, and its output exponent then lies between -61 and 50. The RTL checks
+these ranges with assertions where each exponent is formed or taken in. The
+output clamps its shift e_W + S at -16 and 16, which changes no result,
+because a larger shift gives zero or saturation in either direction.
+
 Iterations
 ~~~~~~~~~~
 

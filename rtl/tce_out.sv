@@ -621,6 +621,15 @@ module tce_out
   a_no_issue_in_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == OUT_IDLE |-> credit_r == '0 && !o_m_axis_tvalid);
+
+  // e_W of every link in range while its tones are sent
+  for (genvar l = 0; l < LINKS; l++) begin : g_exponent_range
+    a_exponent_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == OUT_DATA && link_active[l] |->
+        link_result[l].exponent >= exp_t'(EXP_EST_MIN) &&
+        link_result[l].exponent <= exp_t'(EXP_EST_MAX));
+  end
 `endif
 
 endmodule

@@ -27,6 +27,16 @@ package tce_pkg;
   localparam int POWER_W = 32;
   localparam int NOISE_SUM_W = 41;
 
+  // Block exponent ranges: LS, feed, inverse output, forward output, engine output
+  localparam int EXP_LS_MIN = -14;
+  localparam int EXP_LS_MAX = -2;
+  localparam int EXP_FEED_MAX = 37;
+  localparam int EXP_TAP_MIN = -33;
+  localparam int EXP_TAP_MAX = 39;
+  localparam int EXP_EST_MIN = -51;
+  localparam int EXP_EST_MAX = 50;
+  localparam int EXP_ENGINE_MIN = -61;
+
   // Fixed latencies between units
   localparam int LS_LATENCY = 4;
   localparam int SLOT_RD_LATENCY = 2;

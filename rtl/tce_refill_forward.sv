@@ -241,4 +241,9 @@ module tce_refill_forward
       i_launch |-> !read_active_r || read_left_r == (WORD_W + 1)'(1));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count_r <= 2'(QUEUE_DEPTH));
 
+  // e_h of the window in range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_launch |->
+      launch_job.slot_exp >= exp_t'(EXP_TAP_MIN) && launch_job.slot_exp <= exp_t'(EXP_TAP_MAX));
+
 endmodule

@@ -209,4 +209,11 @@ module tce_refill_jobs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ls_tail_r - ls_head_r <= (ID_W + 1)'(LS_JOBS));
 
+  // e_LS, and e_F or e_X, in range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_accept |-> ls_exponent >= exp_t'(EXP_LS_MIN) && ls_exponent <= exp_t'(EXP_LS_MAX));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_accept |-> feed_exponent >= exp_t'(EXP_LS_MIN) && feed_exponent <= exp_t'(EXP_FEED_MAX));
+
 endmodule

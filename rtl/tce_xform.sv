@@ -355,4 +355,12 @@ module tce_xform
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && o_first |-> o_word == (o_tag.start_word & words_mask));
 
+  // Block exponents in range, so the 8-bit sums never wrap
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_first |->
+      i_tag.exponent >= exp_t'(EXP_TAP_MIN) && i_tag.exponent <= exp_t'(EXP_TAP_MAX));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_first |-> o_exp >= exp_t'(EXP_ENGINE_MIN) && o_exp <= exp_t'(EXP_EST_MAX));
+
 endmodule

@@ -77,6 +77,7 @@ is missing and calls exactly this command. Other targets:
 | `make synth` | ASAP7 synthesis and timing at 320 MHz (`UNIT=tce_xform` for the engine alone) |
 | `make pnr` | the OpenROAD flow to routing |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
+| `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
 | `make formal` | SymbiYosys proof of the bank state machine |
 | `make coverage` | line and branch coverage of every test, 90% target, exclusions in `dv/coverage_waivers.txt` |
 
@@ -97,7 +98,7 @@ requirements' own figures.
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,496 cells, 51 macros (16 fakeram7_256x256, 8 fakeram7_64x256, 9 fakeregfile_128x64, 18 fakeregfile_32x46), 147,451 um2, worst setup slack +1,269 ps before placement | `make synth` |
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.0% of branches, 57 of 57 cover points | `make coverage` |
-| Planted faults (mutants) | 30, at most two waived | 28 killed, 2 proved equivalent by reading and waived with their reasons | `make mutants` |
+| Planted faults (mutants) | 30, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants`, `make equiv` |
 
 The model alone (`make model`) shows the same accuracy and tap-count
 results on one link with one symbol. The synthesis slack is the flow's
@@ -129,5 +130,3 @@ feature or check not yet built.
   progress bound (every claimed bank FREE or READY within 34 cycles with fair
   inputs) exists only as a formal assertion, because with IDLE_LIMIT = 0 a
   packet can stay in INGEST without limit in simulation.
-- The engine's block exponent is 8 bits and would wrap outside -128 to 127.
-  No reachable input drives it there, but the specification gives no range.
