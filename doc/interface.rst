@@ -721,9 +721,11 @@ again from e_LS or above.
 
 The engine alone accepts input exponents from -33 to 39 with 0 to n halving
 stages, and its output exponent then lies between -61 and 50. The RTL checks
-these ranges with assertions where each exponent is formed or taken in. The
-output clamps its shift e_W + S at -16 and 16, which changes no result,
-because a larger shift gives zero or saturation in either direction.
+the ranges of e_LS, e_F, e_X, e_h and e_W, and the engine's own, with
+assertions where each exponent is formed or taken in. The two shifts are
+formed in fields wide enough for any 8-bit exponent. The output clamps its
+shift e_W + S at -16 and 16, which changes no result, because a larger shift
+gives zero or saturation in either direction.
 
 Iterations
 ~~~~~~~~~~
