@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed against the requirements before design work started,
 by working concrete cases through it. A second reading of the plan added six
-cases, and the model's interference run added one more. Each row gives the
+cases, the model and acceptance runs added three more, and a reading of the
+sequencer one. Each row gives the
 failing case, its severity, the fix (or the reason for none) and the test or
 run that covers it. Test names are case files in ``dv/tests/cases`` run by
 ``make test``, the unit testbenches ``tb_xform`` and ``tb_tapdet``, or the
@@ -183,15 +184,26 @@ Model runs
    * - M1
      - Three or four interferer tones at +20 dB and 30 dB SNR, three
        iterations. Iteration 2 excises only the strongest tones because
-       sigma2 is inflated, iteration 3 excises the rest and restarts from an
-       interpolated spectrum, so the last estimate had one refinement and was
-       22 dB worse than without the interferer.
+       sigma2 is inflated by the tones' own leakage, iteration 3 excises the
+       rest and restarts from an interpolated spectrum, so the last estimate
+       had one refinement and was 22 dB worse than without the interferer.
      - high
-     - An iteration whose pass excises is followed by at least Niter - 1
-       more iterations, up to 2 Niter in all. A higher BETA was tried and
-       misses the strong tones, and a threshold relative to the estimate's
-       power did not help.
-     - ``make model``, ``interferers``
+     - Not fixed, listed as a known issue. The earlier fix (more iterations
+       after an excising pass) was withdrawn by R1. With exactly Niter
+       iterations the model was run with each candidate rule at 48 channels
+       per point: a second sweep that takes the excised tones' leakage out
+       of sigma2 (23 of 56 points above 1 dB at 208 channels, worst +13.0
+       dB, against 28 and +16.9 dB today), a ceiling at the signal level
+       (+21.4 dB, and false excisions on clean channels rise twentyfold), a
+       sorted top four (as the second sweep), filling new excisions from
+       H_W instead of restarting (+19 to +27 dB), and no pass in the last
+       iteration (+28.5 dB). Even a perfect first pass misses (+2.7 dB),
+       because the restart costs a refinement. Only tones known to be bad
+       before iteration 1 come close (1 of 56 points above 1 dB). The
+       second sweep was not built, because its extra read of up to N/8
+       cycles per pass would take the worst N = 64 latency from 1,149 to
+       about 1,277 cycles against 1,280.
+     - ``make accept``, ``interferers``
    * - M2
      - Clean channels at 30 dB and 512 tones. sigma2 falls below the
        estimate's own error near the band edges, so about one good tone per
@@ -207,6 +219,34 @@ Model runs
        a link by two iterations, and the N = 64 latency at 4x4 with four
        symbols and three iterations reaches 1,346 cycles.
      - medium
-     - None yet. The latency holds with BETA = 0 (871 cycles), and the case
-       is listed as a known issue.
-     - ``latency_excision`` (known issue), ``latency_n64``
+     - Fixed by R1. Every link runs exactly Niter iterations, so a false
+       excision costs at most the pass's own read. The ten channels of
+       ``latency_excision`` now take 1,039 to 1,072 cycles.
+     - ``latency_excision``, ``latency_worst_n64``, ``latency_worst_n512``,
+       ``latency_n64``
+
+Sequencer reading
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The extension after an excising pass made the run length depend on
+       the data. A packet whose links all excise in iterations 2 and 4 runs
+       six iterations on 16 links, about 1,900 cycles at N = 64 and well past
+       9,000 at N = 512, and the detector's schedule could no longer rely on
+       the programmed Niter.
+     - high
+     - Every link runs exactly Niter iterations, in the sequencer, the model
+       and the specification. The worst cases found take 1,149 cycles at N
+       = 64 and 6,949 at N = 512, with every link excising in both passes or
+       a mixed pattern, and noise-only packets.
+     - ``latency_worst_n64``, ``latency_worst_n512``,
+       ``latency_worst_no_excision``, ``latency_excision``
