@@ -756,4 +756,12 @@ module tce_ingest
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_queue |-> !(o_raw_we && o_raw_bank == o_queue_bank));
 
+  a_final_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      forward_final |-> ##7 (!i_rst_n || (o_queue && o_queue_bank == $past(bank_r, 7))));
+
+  a_only_final_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_queue |-> $past(forward_final, 7) && $past(bank_r, 7) == o_queue_bank);
+
 endmodule

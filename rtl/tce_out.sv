@@ -621,6 +621,19 @@ module tce_out
   a_no_issue_in_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == OUT_IDLE |-> credit_r == '0 && !o_m_axis_tvalid);
+
+  // First beat at the output within eight cycles of the drain start
+  a_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drain_start |-> ##[1:8] (!i_rst_n || o_m_axis_tvalid));
+
+  a_no_pause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_m_axis_tvalid && !(i_m_axis_tready && o_m_axis_tlast) |=> !i_rst_n || o_m_axis_tvalid);
+
+  a_release_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release |-> credit_r == CREDIT_W'(1) && fill_r == CREDIT_W'(1));
 `endif
 
 endmodule
