@@ -80,7 +80,9 @@ module tb_top;
       .o_irq          (irq)
   );
 
-  bind tce_top tce_tb_sva u_tb_sva (
+  bind tce_top tce_tb_sva #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_tb_sva (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_s_axis_tvalid(i_s_axis_tvalid),
@@ -101,7 +103,19 @@ module tb_top;
       .o_apb_prdata   (o_apb_prdata),
       .o_apb_pready   (o_apb_pready),
       .o_apb_pslverr  (o_apb_pslverr),
-      .o_irq          (o_irq)
+      .o_irq          (o_irq),
+      .i_claim        (claim),
+      .i_claim_bank   (claim_bank),
+      .i_abort        (abort),
+      .i_abort_bank   (abort_bank),
+      .i_queue        (queue),
+      .i_queue_bank   (queue_bank),
+      .i_drain_start  (drain_start),
+      .i_release      (release_bank),
+      .i_ready_bank   (ready_bank),
+      .i_bank_state   (bank_state),
+      .i_bank_cfg     (bank_cfg),
+      .i_bank_tone_map(bank_tone_map)
   );
 
   // Bus-functional models
