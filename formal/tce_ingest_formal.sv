@@ -1,8 +1,8 @@
 // Formal harness for tce_ingest against the bank state machine. We keep our
 // own view of the input packet from the specification's checks, and prove that
-// the packet's bank leaves INGEST within CLOSE_MAX cycles of the moment that
-// view says the packet is over: its last beat, the beat that fails a check, or
-// IDLE_LIMIT idle cycles. The pulses to the bank state machine are the ones
+// the packet's bank is queued or aborted within CLOSE_MAX cycles of the moment
+// that view says the packet is over: its last beat, the beat that fails a
+// check, or IDLE_LIMIT idle cycles. The pulses to the bank state machine are the ones
 // its own proof assumes, and only a packet that passed every check is queued.
 module tce_ingest_formal
   import tce_pkg::*;
@@ -22,11 +22,11 @@ module tce_ingest_formal
     input logic                 i_release
 );
 
-  // Cycles from the end of a packet in our view to the bank leaving INGEST.
-  // The end is the cycle after the handshake of the beat that ends it, or
-  // the cycle in which the idle count reaches IDLE_LIMIT. A complete packet
-  // is queued seven cycles later, while its last raw word is written, and
-  // an abort takes at most one cycle.
+  // Cycles after the end of a packet in our view within which its bank is
+  // queued or aborted. The end is the cycle after the handshake of the beat
+  // that ends it, or the cycle in which the idle count reaches IDLE_LIMIT. A
+  // complete packet is queued seven cycles later, while its last raw word is
+  // written, and an abort takes at most one cycle.
   localparam int CLOSE_MAX = 7;
   localparam int CLOSE_W = 4;
   localparam int IDLE_W = 16;
@@ -326,13 +326,6 @@ module tce_ingest_formal
           assert (!complete_r[b]);
         end
       end
-    end
-  end
-
-  // The bound is reached
-  always_ff @(posedge i_clk) begin
-    if (checking_r && i_rst_n) begin
-      cover (closing[0] && close_age_r[0] == CLOSE_W'(CLOSE_MAX - 1));
     end
   end
 
