@@ -440,3 +440,243 @@ stimulus. They stay in the figures.
      - Every state has its own arm.
    * - ``tce_refill_forward``, L + P = 0
      - L is at least ``LMIN``, which is at least 1.
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``formal/*.sby`` file with SymbiYosys, one after
+another, and stops at the first one that does not pass. A proof that ends
+undecided fails like a counterexample. Every proof here is unbounded. The
+``abc pdr`` proofs hold in every reachable state, and the ``smtbmc`` proofs
+are by k-induction, whose depth (3 or 6) is the length of the induction
+window and not a limit on the cycles covered. Each harness resets the design in its first cycle and lets reset come back at
+any later cycle. Yosys reads immediate assertions only, so each property is
+written in its harness as an assertion over counters and flags, and the same
+property runs as concurrent SVA in every top-level simulation (see below).
+
+The units are proved against the bank state machine itself. The ingest and
+output harnesses instantiate ``tce_mem_banks`` next to the unit and drive the
+other transitions from free inputs, restricted to the pulses that the bank
+proof allows. The bank proof in turn assumes that each unit sends only those
+pulses and finishes its stage in bounded time. The table shows where each of
+those assumptions is proved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption of the bank proof
+     - Proved by
+   * - claim, abort and queue only on the banks and in the states allowed
+     - ``tce_ingest``
+   * - a packet in INGEST ends within a bound
+     - ``tce_ingest``, counted from the end of the input packet
+   * - drain start only with a READY bank and no DRAIN bank, release only
+       with a DRAIN bank
+     - ``tce_out_stream``
+   * - process start and done, and the PROCESS bound
+     - the sequencer proofs (``tce_seq*``)
+
+Ingest
+~~~~~~
+
+The harness keeps its own view of the input packet, written from the checks
+in the interface specification: the expected tone index and symbol, and the
+idle count. The packet ends in that view at the cycle after the handshake of
+its last beat, of the first beat that fails a check, or of a start of packet
+that truncates it, or at the cycle in which the idle count reaches
+``IDLE_LIMIT``. A start of packet whose own first beat fails ends its packet
+at once. The proof runs ``abc pdr`` twice, with two banks
+(``tce_ingest``) and with one (``tce_ingest_one_bank``). Every configuration
+field is free, and the active configuration can change at any cycle. The
+sample data and the least-squares port are left out, because no control
+decision reads them. The proof shows the following.
+
+* A bank is INGEST exactly while a claimed packet is open.
+* Once the packet has ended, its bank is queued or aborted within 7 cycles.
+  A packet that passes every check is queued 7 cycles after ingest
+  registers its last beat, while its last raw word is written, so its bank
+  is QUEUED at the 8th rising edge after the edge that accepted that beat.
+  An abort takes at most one cycle.
+* Only a packet whose every beat passed its checks and whose last beat
+  carried TLAST is queued, and such a packet is never aborted.
+* A claim follows only a start of packet, and claim, abort, queue and raw
+  writes go only to the banks and states the bank proof allows.
+
+A packet has Nsym * N / 2 beats, and without ``IDLE_LIMIT`` its source may
+pause without end, so the time from claim to QUEUED has no bound of its own.
+With ``IDLE_LIMIT`` = L, each beat follows the previous one within L cycles or
+the packet aborts. It follows that the bank leaves INGEST within
+(Nsym * N / 2 - 1) * L + 7 cycles of its claim, and a source that never
+pauses gives the same bound with L = 1. Simulation checks this bound
+(``a_ingest_bound`` below).
+
+Output
+~~~~~~
+
+The output proofs run at N = 64 with a free tone map and free Nrx and Nss, so
+a tone takes one to four beats. The harness predicts the packet from the
+draining bank's tone map: six header beats with indices 0 to 5, then every
+used tone in increasing order, each in B beats j = 0 to B - 1, with TLAST on
+the last beat only, or on header beat 5 when no tone is used. The work is
+split into five runs, all by k-induction with Yices. Three prove lemmas about
+the unit's own state. The place and walker runs assume the pipeline lemmas,
+and the order and stream runs assume all three, so no run relies on its own
+result. The lemmas read registers only, so they are proved and assumed in
+every cycle after the first reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Induction depth
+     - What it proves
+   * - ``tce_out_lemmas``
+     - depth 6
+     - The credit equals the beats in the read pipeline plus the FIFO fill,
+       at most 8. The FIFO pointers agree with the fill. An idle output has
+       nothing in flight. Only the newest beat in flight of a finished walk
+       carries TLAST. A stage left empty while the walker could issue is
+       covered by older beats in flight. The draining bank is the one in
+       DRAIN.
+   * - ``tce_out_place``
+     - depth 6
+     - A beat picked at random when it is issued stays unchanged, in the
+       pipeline stage its age gives and then in the FIFO slot it was written
+       to, with a count of older beats in front of it.
+   * - ``tce_out_walker``
+     - depth 3
+     - The tones held by the walker are exactly the used tones whose beats
+       are not all issued, in group order, and the walker's beat counter
+       follows the last beat issued.
+   * - ``tce_out_order``
+     - depth 3
+     - The walker issues the predicted packet: header beats 0 to 5, each used
+       tone in increasing order in B beats, the last one marked, and nothing
+       after it.
+   * - ``tce_out_stream``
+     - depth 6
+     - Each handshake carries the beat issued that many beats earlier,
+       unchanged, so nothing is lost, repeated or reordered under any TREADY
+       pattern. TUSER and TLAST hold while stalled. TVALID is low outside a
+       packet and never drops inside one before the TLAST handshake, and it
+       rises at most 8 cycles after the drain start. With TREADY high at
+       least once in every 4 cycles, a handshake comes at least every 4
+       cycles. Drain start and release are the pulses the bank proof allows,
+       and release comes exactly at the TLAST handshake.
+
+Together these give the drain bound. A packet has P = 6 + U * B beats for U
+used tones, so with TREADY high at least once in every 4 cycles its TLAST
+handshake comes at most 7 + 4 * P cycles after the drain start, and the bank
+is FREE at the next edge. At N = 64 that is at most 1,055 cycles. With TREADY
+always high, a packet leaves at one beat per cycle after its first beat.
+
+Planted faults in copies of ``tce_out`` check that these runs can fail: a
+credit limit one too high, a FIFO read pointer that also moves on a stall, a
+walker that repeats a tone in place of the next, and TLAST one tone early. Each left one of the five
+runs unproved (the lemma, walker or order run), so ``make formal`` would fail
+on each. With ``CLOSE_MAX`` set to 6, the ``tce_ingest`` proof fails with a
+counterexample.
+
+Results
+~~~~~~~
+
+These times were measured by ``make formal``, which runs the proofs one at a
+time and took about two minutes in all. The sequencer proofs are not in this
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Engine
+     - Result
+     - Time
+   * - ``tce_mem_banks``
+     - abc pdr
+     - pass
+     - 2 s
+   * - ``tce_ingest``
+     - abc pdr
+     - pass
+     - 56 s
+   * - ``tce_ingest_one_bank``
+     - abc pdr
+     - pass
+     - 29 s
+   * - ``tce_out_lemmas``
+     - k-induction, depth 6
+     - pass
+     - 3 s
+   * - ``tce_out_place``
+     - k-induction, depth 6
+     - pass
+     - 3 s
+   * - ``tce_out_walker``
+     - k-induction, depth 3
+     - pass
+     - 6 s
+   * - ``tce_out_order``
+     - k-induction, depth 3
+     - pass
+     - 4 s
+   * - ``tce_out_stream``
+     - k-induction, depth 6
+     - pass
+     - 6 s
+
+Properties in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same properties run as concurrent SVA in ``dv/tb/tce_tb_sva.sv``, bound
+into ``tce_top`` in every top-level case of every build, and each failure
+counts in the closing line. They watch the ports and the bank signals inside
+``tce_top``, and they use the same bounds as the proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+     - Armed
+   * - ``a_ingest_close``
+     - a packet that has ended in the testbench's view is queued or aborted
+       within 7 cycles
+     - always
+   * - ``a_ingest_queue``, ``a_ingest_queue_complete``,
+       ``a_ingest_abort_incomplete``, ``a_ingest_open``
+     - a complete packet is queued after exactly 7 cycles, only complete
+       packets are queued and never aborted, and a bank is INGEST exactly
+       while its packet is open
+     - always
+   * - ``a_ingest_bound``
+     - a claimed bank leaves INGEST within (Nsym * N / 2 - 1) * L + 7 cycles
+     - while ``IDLE_LIMIT`` is not zero (L = ``IDLE_LIMIT``), or while the
+       packet's source has not paused (L = 1)
+   * - ``a_out_header``, ``a_out_tone_order``, ``a_out_in_packet``
+     - each handshake is the predicted beat of the draining bank's packet,
+       at any N, and no beat is valid outside a packet
+     - always
+   * - ``a_out_no_pause``, ``a_out_first_beat``, ``a_out_release``
+     - TVALID does not drop before the TLAST handshake, rises within 8
+       cycles of the drain start, and the bank is released exactly at the
+       TLAST handshake
+     - always
+   * - ``a_out_fair_beat``, ``a_out_fair_drain``
+     - a handshake at least every 4 cycles, and the TLAST handshake within
+       7 + 4 * P cycles of the drain start
+     - while the sink has had TREADY high at least once in every 4 cycles
+       since the drain start
+
+The ingest check needs no arming of its own, because the testbench's view
+ends a packet only at an event (a beat or the idle limit). With
+``IDLE_LIMIT`` at zero and a source that stops inside a packet, that packet
+never ends, and only ``a_ingest_bound`` would have anything to say. Inside
+the RTL, ``tce_ingest`` also asserts that a packet's last beat reaches the
+queue exactly 7 cycles later, and ``tce_out`` that its first beat comes
+within 8 cycles of the drain start, that TVALID does not pause and that the
+FIFO holds only the TLAST beat at release.
+
+A run of ``basic_4x4_n64`` and ``abort_truncated_idle`` with the ingest bound
+set to 6 and the first-beat bound set to 7 fired ``a_ingest_close``,
+``a_ingest_queue`` and ``a_out_first_beat`` in both, so both bounds are
+reached in simulation.

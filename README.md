@@ -77,7 +77,7 @@ is missing and calls exactly this command. Other targets:
 | `make synth` | ASAP7 synthesis and timing at 320 MHz (`UNIT=tce_xform` for the engine alone) |
 | `make pnr` | the OpenROAD flow to routing |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
-| `make formal` | SymbiYosys proof of the bank state machine |
+| `make formal` | SymbiYosys proofs of the bank state machine, ingest progress and bank pulses, and output order, transport and drain progress |
 | `make coverage` | line and branch coverage of every test, 90% target, exclusions in `dv/coverage_waivers.txt` |
 
 ## Measured results
@@ -125,9 +125,15 @@ feature or check not yet built.
   synthesized netlist (one top-level test, and leaving reset from X in
   Icarus) have no target yet, and Icarus does not parse the package's
   struct-constant syntax.
-- The formal proof covers the bank state machine alone, at two banks. Its
-  progress bound (every claimed bank FREE or READY within 34 cycles with fair
-  inputs) exists only as a formal assertion, because with IDLE_LIMIT = 0 a
-  packet can stay in INGEST without limit in simulation.
+- The bank proof's progress bound (every claimed bank FREE or READY within
+  34 cycles) holds under its own abstract environment and has no simulation
+  counterpart. Simulation checks the bounds of the ingest and output stages
+  instead, in the testbench's assertion module.
+- The formal proofs run at two banks only, and the output proofs at N = 64
+  only. The `NUM_BANKS = 1` build and larger N are covered by simulation
+  alone, including the same properties as concurrent SVA.
+- The formal proofs of `tce_out` cover TUSER, TLAST and TVALID but not
+  TDATA. The output samples are checked against the model by the scoreboard
+  only.
 - The engine's block exponent is 8 bits and would wrap outside -128 to 127.
   No reachable input drives it there, but the specification gives no range.
