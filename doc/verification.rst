@@ -572,9 +572,9 @@ always high, a packet leaves at one beat per cycle after its first beat.
 
 Planted faults in copies of ``tce_out`` check that these runs can fail: a
 credit limit one too high, a FIFO read pointer that also moves on a stall, a
-walker that repeats a tone in place of the next, and TLAST one tone early. Each left one of the five
-runs unproved (the lemma, walker or order run), so ``make formal`` would fail
-on each. With ``CLOSE_MAX`` set to 6, the ``tce_ingest`` proof fails with a
+walker that repeats a tone in place of the next, and TLAST one tone early.
+Each left one of the five runs unproved (the lemma, walker or order run), so
+``make formal`` would fail on each. With ``CLOSE_MAX`` set to 6, the ``tce_ingest`` proof fails with a
 counterexample.
 
 Results
