@@ -501,6 +501,10 @@ decision reads them. The proof shows the following.
   carried TLAST is queued, and such a packet is never aborted.
 * A claim follows only a start of packet, and claim, abort, queue and raw
   writes go only to the banks and states the bank proof allows.
+* Two banks are INGEST at the same time only while one of them is closing,
+  that is, its packet has ended and it will be queued or aborted within 7
+  cycles. The overlap that ``tce_mem_banks`` asserts on therefore comes only
+  from those closing windows.
 
 A packet has Nsym * N / 2 beats, and without ``IDLE_LIMIT`` its source may
 pause without end, so the time from claim to QUEUED has no bound of its own.

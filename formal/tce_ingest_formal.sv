@@ -311,6 +311,12 @@ module tce_ingest_formal
       assert (!claim || (beat_valid_r && beat_sop_r));
       assert (!live_r || open_r[live_bank_r]);
 
+      // Two banks are INGEST only while one of them is closing, which bounds
+      // the overlap that tce_mem_banks asserts on
+      if (NUM_BANKS > 1) begin
+        assert (!(&is_ingest) || closing != '0);
+      end
+
       for (int b = 0; b < NUM_BANKS; b++) begin
         // INGEST exactly while a packet is open
         assert (open_r[b] == is_ingest[b]);
