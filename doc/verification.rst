@@ -585,7 +585,7 @@ Results
 ~~~~~~~
 
 These times were measured by ``make formal``, which runs the proofs one at a
-time and took about two minutes in all. The sequencer proofs are not in this
+time and took about two and a half minutes in all. The sequencer proofs are not in this
 table.
 
 .. list-table::
@@ -598,23 +598,23 @@ table.
    * - ``tce_mem_banks``
      - abc pdr
      - pass
-     - 2 s
+     - 3 s
    * - ``tce_ingest``
      - abc pdr
      - pass
-     - 56 s
+     - 90 s
    * - ``tce_ingest_one_bank``
      - abc pdr
      - pass
-     - 29 s
+     - 30 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass
-     - 3 s
+     - 6 s
    * - ``tce_out_place``
      - k-induction, depth 6
      - pass
-     - 3 s
+     - 6 s
    * - ``tce_out_walker``
      - k-induction, depth 3
      - pass
@@ -622,11 +622,11 @@ table.
    * - ``tce_out_order``
      - k-induction, depth 3
      - pass
-     - 4 s
+     - 5 s
    * - ``tce_out_stream``
      - k-induction, depth 6
      - pass
-     - 6 s
+     - 7 s
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
