@@ -1,4 +1,4 @@
-# Progress and bank pulses of tce_ingest against the bank state machine, two banks
+# Progress and bank pulses of tce_ingest against the bank state machine, two banks (pdr, unbounded)
 [options]
 mode prove
 

@@ -1,4 +1,4 @@
-# Progress and bank pulses of tce_ingest against the bank state machine, one bank
+# Progress and bank pulses of tce_ingest against the bank state machine, one bank (pdr, unbounded)
 [options]
 mode prove
 

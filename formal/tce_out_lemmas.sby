@@ -1,4 +1,4 @@
-# Pipeline and FIFO lemmas of tce_out, assumed by the order and stream proofs
+# Pipeline and FIFO lemmas of tce_out, N = 64 (k-induction, unbounded)
 [options]
 mode prove
 depth 6

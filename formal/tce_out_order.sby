@@ -1,4 +1,4 @@
-# Walker order and bank pulses of tce_out, two banks, N = 64 with a free tone map
+# Issue order of tce_out at N = 64 with a free tone map, assuming the lemmas (k-induction, unbounded)
 [options]
 mode prove
 depth 3

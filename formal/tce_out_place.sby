@@ -1,4 +1,4 @@
-# Place of a watched beat in the tce_out pipeline and FIFO, assuming the lemmas
+# Place of a watched beat in the tce_out pipeline and FIFO, assuming the pipeline lemmas (k-induction, unbounded)
 [options]
 mode prove
 depth 6

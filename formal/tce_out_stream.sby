@@ -1,4 +1,4 @@
-# Output stream of tce_out: no beat lost, repeated or reordered, no pause, first beat and fair progress
+# Output stream of tce_out: transport, flow, fair progress and bank pulses, assuming the lemmas (k-induction, unbounded)
 [options]
 mode prove
 depth 6

@@ -1,4 +1,4 @@
-# Walker lemma of tce_out, assuming the pipeline lemmas
+# Walker lemma of tce_out, assuming the pipeline lemmas (k-induction, unbounded)
 [options]
 mode prove
 depth 3
