@@ -522,10 +522,10 @@ a tone takes one to four beats. The harness predicts the packet from the
 draining bank's tone map: six header beats with indices 0 to 5, then every
 used tone in increasing order, each in B beats j = 0 to B - 1, with TLAST on
 the last beat only, or on header beat 5 when no tone is used. The work is
-split into five runs, all by k-induction with Yices. Three prove lemmas about
-the unit's own state. The place and walker runs assume the pipeline lemmas,
-and the order and stream runs assume all three, so no run relies on its own
-result. The lemmas read registers only, so they are proved and assumed in
+split into six runs, all by k-induction with Yices. Three prove lemmas about
+the unit's own state. The place, walker and data runs assume the pipeline
+lemmas, and the order and stream runs assume all three, so no run relies on
+its own result. The lemmas read registers only, so they are proved and assumed in
 every cycle after the first reset.
 
 .. list-table::
@@ -567,6 +567,15 @@ every cycle after the first reset.
        least once in every 4 cycles, a handshake comes at least every 4
        cycles. Drain start and release are the pulses the bank proof allows,
        and release comes exactly at the TLAST handshake.
+   * - ``tce_out_data``
+     - depth 6
+     - Every data beat carries, for each of its four link positions, the
+       sample that the estimate memory returned for its own tone, beat and
+       link, and zero in the positions at or above Nrx * Nss. The memory is
+       modelled so that each macro and lane returns a value naming its
+       address, lane and macro, and every link has exponent 0 and output
+       scale 0, so each sample leaves unchanged. The shift, rounding and
+       saturation themselves are left to the scoreboard.
 
 Together these give the drain bound. A packet has P = 6 + U * B beats for U
 used tones, so with TREADY high at least once in every 4 cycles its TLAST
@@ -576,9 +585,11 @@ always high, a packet leaves at one beat per cycle after its first beat.
 
 Planted faults in copies of ``tce_out`` check that these runs can fail: a
 credit limit one too high, a FIFO read pointer that also moves on a stall, a
-walker that repeats a tone in place of the next, and TLAST one tone early.
-Each left one of the five runs unproved (the lemma, walker or order run), so
-``make formal`` would fail on each. With ``CLOSE_MAX`` set to 6, the ``tce_ingest`` proof fails with a
+walker that repeats a tone in place of the next, TLAST one tone early, a
+tone select one stage late, an estimate address one stage late, and link
+controls taken from the wrong beat. Each left one of the six runs unproved
+(the lemma, walker, order or data run), so ``make formal`` would fail on
+each. With ``CLOSE_MAX`` set to 6, the ``tce_ingest`` proof fails with a
 counterexample.
 
 Results
@@ -627,6 +638,10 @@ table.
      - k-induction, depth 6
      - pass
      - 7 s
+   * - ``tce_out_data``
+     - k-induction, depth 6
+     - pass
+     - 6 s
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~

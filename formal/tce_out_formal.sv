@@ -71,7 +71,10 @@ module tce_out_formal
   logic                              drain_start;
   logic                              release_bank;
   logic                              tvalid;
+  logic        [M_TDATA_W-1:0]       tdata;
   logic        [M_TUSER_W-1:0]       tuser;
+  logic        [          7:0]       est_addr;
+  word_t       [          3:0]       est_data;
   logic                              tlast;
 
   // Read ahead of the harness with the same NUM_BANKS
@@ -89,10 +92,10 @@ module tce_out_formal
       .i_link_result  (i_link_result),
       .i_antenna_noise(i_antenna_noise),
       .o_est_rd_en    (),
-      .o_est_rd_addr  (),
-      .i_est_rd_data  (i_est_rd_data),
+      .o_est_rd_addr  (est_addr),
+      .i_est_rd_data  (est_data),
       .o_m_axis_tvalid(tvalid),
-      .o_m_axis_tdata (),
+      .o_m_axis_tdata (tdata),
       .o_m_axis_tuser (tuser),
       .o_m_axis_tlast (tlast),
       .i_m_axis_tready(i_m_axis_tready),
@@ -538,6 +541,134 @@ module tce_out_formal
       if (PROVE == 3)
         assert (walker_holds_rest);
         else if (PROVE == 0) assume (walker_holds_rest);
+    end
+  end
+
+  // Output samples (PROVE = 4). The estimate memory is modelled so that
+  // macro m returns Q = m and I = {address, lane} on every lane, two cycles
+  // after the address, and every link has exponent 0 and output scale 0, so
+  // each sample leaves unchanged. The run then checks that every data beat
+  // carries the samples of its own tone, beat and link.
+  localparam int DATA_RUN = 4;
+
+  logic [7:0] est_addr_d1_r;
+  logic [7:0] est_addr_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    est_addr_d1_r <= est_addr;
+    est_addr_d2_r <= est_addr_d1_r;
+  end
+
+  always_comb begin
+    for (int m = 0; m < 4; m++) begin
+      for (int t = 0; t < LANES; t++) begin
+        est_data[m][t].i = PROVE == DATA_RUN ? 16'({est_addr_d2_r, 3'(t)}) : i_est_rd_data[m][t].i;
+        est_data[m][t].q = PROVE == DATA_RUN ? 16'(m) : i_est_rd_data[m][t].q;
+      end
+    end
+  end
+
+  function automatic logic [4:0] links_of(input cfg_t cfg);
+    return ({3'd0, cfg.nrx_m1} + 5'd1) * ({3'd0, cfg.nss_m1} + 5'd1);
+  endfunction
+
+  function automatic logic link_on(input logic [4:0] links, input logic [2:0] index, input int i);
+    return 5'({index[1:0], 2'(i)}) < links;
+  endfunction
+
+  // The data beat the output must send for a descriptor
+  function automatic logic [M_TDATA_W-1:0] beat_data(
+      input logic [4:0] links, input logic [2:0] index, input logic [TONE_W-1:0] tone);
+    logic [M_TDATA_W-1:0] data;
+    data = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (link_on(links, index, i)) data[32*i+:32] = {16'(i), 16'({index[1:0], tone})};
+    end
+    return data;
+  endfunction
+
+  logic [4:0] drain_links;
+  logic       data_hold;
+
+  assign drain_links = links_of(bank_cfg_r[u_out.bank_r]);
+
+  always_comb begin
+    data_hold = bank_cfg_r[0].out_scale == '0 && bank_cfg_r[NUM_BANKS-1].out_scale == '0;
+    if (!idle && !u_out.start_r && u_out.links_r != drain_links) data_hold = 1'b0;
+
+    // Read pipeline and link controls
+    for (int k = 1; k < 3; k++) begin
+      if (u_out.read_pipe_r[k].valid && !u_out.read_pipe_r[k].header
+          && (k == 1 ? est_addr_d1_r : est_addr_d2_r)
+          != {u_out.read_pipe_r[k].index[1:0], u_out.read_pipe_r[k].tone[TONE_W-1:3]}) begin
+        data_hold = 1'b0;
+      end
+    end
+    if (u_out.read_pipe_r[2].valid && !u_out.read_pipe_r[2].header) begin
+      for (int l = 0; l < LINKS; l++) begin
+        if (u_out.link_zero_r[l] != !(5'(l) < drain_links) || u_out.link_shift_r[l] != 6'd16) begin
+          data_hold = 1'b0;
+        end
+      end
+    end
+
+    // Tone select and shift stages
+    if (u_out.sample_beat_r.valid && !u_out.sample_beat_r.header) begin
+      for (int i = 0; i < 4; i++) begin
+        if (u_out.sample_r[i] != {16'(i), 16'({u_out.sample_beat_r.index[1:0],
+                                               u_out.sample_beat_r.tone})}
+            || u_out.sample_zero_r[i] != !link_on(
+                drain_links, u_out.sample_beat_r.index, i
+            ) || u_out.sample_shift_r[i] != 6'd16) begin
+          data_hold = 1'b0;
+        end
+      end
+    end
+    if (u_out.wide_beat_r.valid && !u_out.wide_beat_r.header) begin
+      for (int i = 0; i < 4; i++) begin
+        if (u_out.wide_i_r[i] != (link_on(
+                drain_links, u_out.wide_beat_r.index, i
+            ) ? 33'({u_out.wide_beat_r.index[1:0], u_out.wide_beat_r.tone, 1'b0}) : '0) ||
+                u_out.wide_q_r[i] != (link_on(
+                drain_links, u_out.wide_beat_r.index, i
+            ) ? 33'({i, 1'b0}) : '0)) begin
+          data_hold = 1'b0;
+        end
+      end
+    end
+
+    // Output register and FIFO
+    if (u_out.out_valid_r && !u_out.out_beat_r.user[0] && u_out.out_beat_r.data != beat_data(
+            drain_links, u_out.out_beat_r.user[3:1], u_out.out_beat_r.user[12:4]
+        )) begin
+      data_hold = 1'b0;
+    end
+    for (int k = 0; k < FIFO_DEPTH; k++) begin
+      if (slot_used[k] && !u_out.fifo_r[k].user[0] && u_out.fifo_r[k].data != beat_data(
+              drain_links, u_out.fifo_r[k].user[3:1], u_out.fifo_r[k].user[12:4]
+          )) begin
+        data_hold = 1'b0;
+      end
+    end
+  end
+
+  if (PROVE == DATA_RUN) begin : g_data
+    always_comb begin
+      assume (i_cfg.out_scale == '0);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int l = 0; l < LINKS; l++) begin
+          assume (i_link_result[b][l].exponent == '0 && !i_link_result[b][l].flags.no_tones);
+        end
+      end
+      if (started_r) begin
+        assert (data_hold);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (checking_r && i_rst_n && pop && !tuser[0]) begin
+        assert (tdata == beat_data(drain_links, tuser[3:1], tuser[12:4]));
+      end
     end
   end
 

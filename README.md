@@ -98,7 +98,7 @@ requirements' own figures.
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,496 cells, 51 macros (16 fakeram7_256x256, 8 fakeram7_64x256, 9 fakeregfile_128x64, 18 fakeregfile_32x46), 147,451 um2, worst setup slack +1,269 ps before placement | `make synth` |
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.0% of branches, 57 of 57 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 28 killed, 2 proved equivalent by reading and waived with their reasons | `make mutants` |
-| Formal proofs: bank ownership, ingest progress, output order, transport and drain progress | proved, unbounded | all 8 proofs pass, about two and a half minutes in all | `make formal` |
+| Formal proofs: bank ownership, ingest progress, output order, samples, transport and drain progress | proved, unbounded | all 9 proofs pass, about two and a half minutes in all | `make formal` |
 
 The model alone (`make model`) shows the same accuracy and tap-count
 results on one link with one symbol. The synthesis slack is the flow's
@@ -133,8 +133,9 @@ feature or check not yet built.
 - The formal proofs run at two banks only, and the output proofs at N = 64
   only. The `NUM_BANKS = 1` build and larger N are covered by simulation
   alone, including the same properties as concurrent SVA.
-- The formal proofs of `tce_out` cover TUSER, TLAST and TVALID but not
-  TDATA. The output samples are checked against the model by the scoreboard
-  only.
+- The formal proofs of `tce_out` check that each data beat carries the
+  samples of its own tone, beat and links, with every exponent and the
+  output scale at zero. The shift, rounding and saturation are checked
+  against the model by the scoreboard only.
 - The engine's block exponent is 8 bits and would wrap outside -128 to 127.
   No reachable input drives it there, but the specification gives no range.
