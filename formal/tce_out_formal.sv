@@ -4,8 +4,9 @@
 // beat picked at random from its issue to its handshake, so the port carries
 // the issued beats unchanged and in order under any TREADY pattern. The flow
 // checks add no pause inside a packet, the first beat within FIRST_MAX cycles
-// and fair progress. PROVE selects the lemma a run proves, and the CHECK_
-// parameters the properties it checks with every lemma assumed.
+// and fair progress. PROVE selects the lemma a run proves (1 to 3) or the
+// sample check (4), and the CHECK_ parameters the properties a run checks
+// with every lemma assumed (PROVE = 0).
 module tce_out_formal
   import tce_pkg::*;
 #(
