@@ -596,7 +596,8 @@ Results
 ~~~~~~~
 
 These times were measured by ``make formal``, which runs the proofs one at a
-time and took about two and a half minutes in all. The sequencer proofs are not in this
+time and took 2 minutes 12 seconds in all. The ``abc pdr`` times vary
+with the load on the machine, and ``tce_ingest`` has taken up to 90 s. The sequencer proofs are not in this
 table.
 
 .. list-table::
@@ -609,27 +610,27 @@ table.
    * - ``tce_mem_banks``
      - abc pdr
      - pass
-     - 3 s
+     - 4 s
    * - ``tce_ingest``
      - abc pdr
      - pass
-     - 90 s
+     - 53 s
    * - ``tce_ingest_one_bank``
      - abc pdr
      - pass
-     - 30 s
+     - 32 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass
-     - 6 s
+     - 4 s
    * - ``tce_out_place``
      - k-induction, depth 6
      - pass
-     - 6 s
+     - 4 s
    * - ``tce_out_walker``
      - k-induction, depth 3
      - pass
-     - 6 s
+     - 8 s
    * - ``tce_out_order``
      - k-induction, depth 3
      - pass

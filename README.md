@@ -98,7 +98,7 @@ requirements' own figures.
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,496 cells, 51 macros (16 fakeram7_256x256, 8 fakeram7_64x256, 9 fakeregfile_128x64, 18 fakeregfile_32x46), 147,451 um2, worst setup slack +1,269 ps before placement | `make synth` |
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.0% of branches, 57 of 57 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 28 killed, 2 proved equivalent by reading and waived with their reasons | `make mutants` |
-| Formal proofs: bank ownership, ingest progress, output order, samples, transport and drain progress | proved, unbounded | all 9 proofs pass, about two and a half minutes in all | `make formal` |
+| Formal proofs: bank ownership, ingest progress, output order, samples, transport and drain progress | proved, unbounded | all 9 proofs pass in about two minutes | `make formal` |
 
 The model alone (`make model`) shows the same accuracy and tap-count
 results on one link with one symbol. The synthesis slack is the flow's
