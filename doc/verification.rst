@@ -596,9 +596,9 @@ Results
 ~~~~~~~
 
 These times were measured by ``make formal``, which runs the proofs one at a
-time and took 2 minutes 12 seconds in all. The ``abc pdr`` times vary
-with the load on the machine, and ``tce_ingest`` has taken up to 90 s. The sequencer proofs are not in this
-table.
+time and took 2 minutes 12 seconds in all. The ``abc pdr`` times vary with
+the load on the machine, and ``tce_ingest`` has taken up to 90 s. The
+sequencer proofs are not in this table.
 
 .. list-table::
    :header-rows: 1
