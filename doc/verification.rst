@@ -449,10 +449,11 @@ another, and stops at the first one that does not pass. A proof that ends
 undecided fails like a counterexample. Every proof here is unbounded. The
 ``abc pdr`` proofs hold in every reachable state, and the ``smtbmc`` proofs
 are by k-induction, whose depth (3 or 6) is the length of the induction
-window and not a limit on the cycles covered. Each harness resets the design in its first cycle and lets reset come back at
-any later cycle. Yosys reads immediate assertions only, so each property is
-written in its harness as an assertion over counters and flags, and the same
-property runs as concurrent SVA in every top-level simulation (see below).
+window and not a limit on the cycles covered. Each harness resets the design
+in its first cycle and lets reset come back at any later cycle. Yosys reads
+immediate assertions only, so each property is written in its harness as an
+assertion over counters and flags, and the same property runs as concurrent
+SVA in every top-level simulation (see below).
 
 The units are proved against the bank state machine itself. The ingest and
 output harnesses instantiate ``tce_mem_banks`` next to the unit and drive the
@@ -687,10 +688,11 @@ counts in the closing line. They watch the ports and the bank signals inside
      - while the sink has had TREADY high at least once in every 4 cycles
        since the drain start
 
-The ingest check needs no arming of its own, because the testbench's view
+``a_ingest_close`` needs no arming of its own, because the testbench's view
 ends a packet only at an event (a beat or the idle limit). With
 ``IDLE_LIMIT`` at zero and a source that stops inside a packet, that packet
-never ends, and only ``a_ingest_bound`` would have anything to say. Inside
+never ends in this view and ``a_ingest_bound`` is disarmed, so neither
+check says anything about it. Inside
 the RTL, ``tce_ingest`` also asserts that a packet's last beat reaches the
 queue exactly 7 cycles later, and ``tce_out`` that its first beat comes
 within 8 cycles of the drain start, that TVALID does not pause and that the
