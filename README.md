@@ -78,7 +78,7 @@ is missing and calls exactly this command. Other targets:
 | `make pnr` | the OpenROAD flow to routing |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
-| `make formal` | SymbiYosys proof of the bank state machine |
+| `make formal` | SymbiYosys proofs of the bank state machine, ingest progress and bank pulses, and output order, transport and drain progress |
 | `make coverage` | line and branch coverage of every test, 90% target, exclusions in `dv/coverage_waivers.txt` |
 
 ## Measured results
@@ -99,6 +99,7 @@ requirements' own figures.
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,496 cells, 51 macros (16 fakeram7_256x256, 8 fakeram7_64x256, 9 fakeregfile_128x64, 18 fakeregfile_32x46), 147,451 um2, worst setup slack +1,269 ps before placement | `make synth` |
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.0% of branches, 57 of 57 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants`, `make equiv` |
+| Formal proofs: bank ownership, ingest progress, output order, samples, transport and drain progress | proved, unbounded | all 9 proofs pass in about two minutes | `make formal` |
 
 The acceptance runs of `make accept` use 4x4 with four training symbols and
 three iterations, CP = N/4, the standard tone map and training drawn per
@@ -135,7 +136,14 @@ feature or check not yet built.
   synthesized netlist (one top-level test, and leaving reset from X in
   Icarus) have no target yet, and Icarus does not parse the package's
   struct-constant syntax.
-- The formal proof covers the bank state machine alone, at two banks. Its
-  progress bound (every claimed bank FREE or READY within 34 cycles with fair
-  inputs) exists only as a formal assertion, because with IDLE_LIMIT = 0 a
-  packet can stay in INGEST without limit in simulation.
+- The bank proof's progress bound (every claimed bank FREE or READY within
+  34 cycles) holds under its own abstract environment and has no simulation
+  counterpart. Simulation checks the bounds of the ingest and output stages
+  instead, in the testbench's assertion module.
+- The formal proofs run at two banks only, and the output proofs at N = 64
+  only. The `NUM_BANKS = 1` build and larger N are covered by simulation
+  alone, including the same properties as concurrent SVA.
+- The formal proofs of `tce_out` check that each data beat carries the
+  samples of its own tone, beat and links, with every exponent and the
+  output scale at zero. The shift, rounding and saturation are checked
+  against the model by the scoreboard only.
