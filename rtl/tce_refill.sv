@@ -657,6 +657,83 @@ module tce_refill
       o_feed_valid && o_feed_first |-> plan_rd_r < plan_wr_r &&
       plan_r[plan_rd_r%PLAN_DEPTH] == cycle_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) plan_wr_r - plan_rd_r <= PLAN_DEPTH);
+
+  // Contracts of the sequencer proof. A job is accepted within ACCEPT_MAX
+  // cycles. Blocks start on the engine input in acceptance order, each within
+  // FEED_GAP_MAX idle cycles of the feed, and excision results come in
+  // acceptance order, each within EXCISE_GAP_MAX cycles of its acceptance or
+  // of the result before it.
+  localparam int ORDER_CHECK = 16;
+  int unsigned accept_max;
+  int unsigned feed_gap_max;
+  int unsigned excise_gap_max;
+  int unsigned ls_offer_r;
+  int unsigned fft_offer_r;
+  int unsigned feed_gap_r;
+  int unsigned excise_gap_r;
+  int unsigned block_in_r;
+  int unsigned block_out_r;
+  int unsigned excise_in_r;
+  int unsigned excise_out_r;
+  logic [LINK_W:0] block_order_r[ORDER_CHECK];
+  logic [LINK_W-1:0] excise_order_r[ORDER_CHECK];
+  logic excise_accept;
+
+  assign accept_max = 6 * int'(words) + 64;
+  assign feed_gap_max = 3 * int'(words) + 48;
+  assign excise_gap_max = 6 * int'(words) + 64;
+  assign excise_accept = ls_accept && i_ls_job.kind == JOB_EXCISE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ls_offer_r   <= 0;
+      fft_offer_r  <= 0;
+      feed_gap_r   <= 0;
+      excise_gap_r <= 0;
+      block_in_r   <= 0;
+      block_out_r  <= 0;
+      excise_in_r  <= 0;
+      excise_out_r <= 0;
+    end else begin
+      ls_offer_r  <= i_ls_job_valid && !o_ls_job_ready ? ls_offer_r + 1 : 0;
+      fft_offer_r <= i_fft_job_valid && !o_fft_job_ready ? fft_offer_r + 1 : 0;
+
+      // Blocks, LS first when both channels accept at one edge
+      if (ls_push) block_order_r[block_in_r%ORDER_CHECK] <= {1'b1, i_ls_job.link};
+      if (fft_accept) begin
+        block_order_r[(block_in_r+32'(ls_push))%ORDER_CHECK] <= {1'b0, i_fft_job.link};
+      end
+      block_in_r  <= block_in_r + 32'(ls_push) + 32'(fft_accept);
+      block_out_r <= block_out_r + 32'(o_feed_valid && o_feed_first);
+      feed_gap_r  <= o_feed_valid || block_in_r == block_out_r ? 0 : feed_gap_r + 1;
+
+      // Excision passes
+      if (excise_accept) excise_order_r[excise_in_r%ORDER_CHECK] <= i_ls_job.link;
+      excise_in_r  <= excise_in_r + 32'(excise_accept);
+      excise_out_r <= excise_out_r + 32'(o_excise_done);
+      excise_gap_r <= o_excise_done || excise_in_r == excise_out_r ? 0 : excise_gap_r + 1;
+    end
+  end
+
+  a_ls_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ls_offer_r < accept_max);
+  a_fft_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fft_offer_r < accept_max);
+  a_feed_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) feed_gap_r < feed_gap_max);
+  a_feed_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_feed_valid && o_feed_first |-> block_out_r < block_in_r &&
+      block_order_r[block_out_r%ORDER_CHECK] == {o_feed_tag.inverse, o_feed_tag.link});
+  a_excise_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) excise_gap_r < excise_gap_max);
+  a_excise_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_excise_done |-> excise_out_r < excise_in_r &&
+      excise_order_r[excise_out_r%ORDER_CHECK] == o_excise_result.link);
+  a_order_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_in_r - block_out_r <= ORDER_CHECK && excise_in_r - excise_out_r <= ORDER_CHECK);
 `endif
 
 endmodule

@@ -416,6 +416,81 @@ module tce_tapdet
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_first |-> !block_inverse_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[5] && last_r[5] |-> stotal_r >= snoise_r);
+
+  // Contracts of the sequencer proof. Each inverse block gets one decision,
+  // exactly DECISION_LATENCY cycles after its last word, and one noise result,
+  // in block order within NOISE_GAP_MAX cycles of its last word or of the
+  // noise result before it. An antenna request is answered within
+  // ANTENNA_MAX cycles.
+  localparam int DECISION_LATENCY = STAGES + 2;
+  localparam int NOISE_GAP_MAX = 32;
+  localparam int ANTENNA_MAX = 16;
+  localparam int ORDER_CHECK = 32;
+  int unsigned cycle_r;
+  int unsigned block_in_r;
+  int unsigned decision_out_r;
+  int unsigned noise_out_r;
+  int unsigned noise_gap_r;
+  int unsigned antenna_wait_r;
+  logic antenna_pending_r;
+  int unsigned end_cycle_r[ORDER_CHECK];
+  logic [LINK_W-1:0] block_link_r[ORDER_CHECK];
+  logic inverse_end;
+
+  assign inverse_end = take && i_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r <= 0;
+      block_in_r <= 0;
+      decision_out_r <= 0;
+      noise_out_r <= 0;
+      noise_gap_r <= 0;
+      antenna_wait_r <= 0;
+      antenna_pending_r <= 1'b0;
+    end else begin
+      cycle_r <= cycle_r + 1;
+      if (inverse_end) begin
+        end_cycle_r[block_in_r%ORDER_CHECK] <= cycle_r;
+        block_link_r[block_in_r%ORDER_CHECK] <= info_in.link;
+        block_in_r <= block_in_r + 1;
+      end
+      decision_out_r <= decision_out_r + 32'(o_decision_valid);
+      noise_out_r <= noise_out_r + 32'(o_noise_valid);
+      noise_gap_r <= o_noise_valid || block_in_r == noise_out_r ? 0 : noise_gap_r + 1;
+
+      // Antenna step
+      if (i_antenna_start) begin
+        antenna_pending_r <= 1'b1;
+      end else if (o_antenna_valid) begin
+        antenna_pending_r <= 1'b0;
+      end
+      antenna_wait_r <= antenna_pending_r && !o_antenna_valid ? antenna_wait_r + 1 : 0;
+    end
+  end
+
+  a_decision_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decision_valid |-> decision_out_r < block_in_r &&
+      cycle_r - end_cycle_r[decision_out_r%ORDER_CHECK] == DECISION_LATENCY &&
+      o_decision.link == block_link_r[decision_out_r%ORDER_CHECK]);
+  a_decision_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decision_out_r < block_in_r |->
+      cycle_r - end_cycle_r[decision_out_r%ORDER_CHECK] <= DECISION_LATENCY);
+  a_noise_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_noise_valid |-> noise_out_r < block_in_r &&
+      o_noise.link == block_link_r[noise_out_r%ORDER_CHECK]);
+  a_noise_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) noise_gap_r < NOISE_GAP_MAX);
+  a_antenna :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      antenna_wait_r < ANTENNA_MAX && !(o_antenna_valid && !antenna_pending_r));
+  a_antenna_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_antenna_start |-> !antenna_pending_r);
+  a_order_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_in_r - noise_out_r <= ORDER_CHECK);
 `endif
 
 endmodule

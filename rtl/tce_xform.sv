@@ -355,4 +355,69 @@ module tce_xform
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && o_first |-> o_word == (o_tag.start_word & words_mask));
 
+`ifndef SYNTHESIS
+  // Contracts of the sequencer proof. Blocks leave whole and in order, each
+  // starting at most 2 N/8 + 32 cycles after its first input word and not
+  // before its last one, and the engine is idle once every block has left.
+  localparam int ORDER_CHECK = 16;
+  int unsigned words;
+  int unsigned cycle_r;
+  int unsigned block_in_r;
+  int unsigned block_out_r;
+  int unsigned block_done_r;
+  int unsigned out_left_r;
+  int unsigned start_cycle_r[ORDER_CHECK];
+  logic [LINK_W:0] block_order_r[ORDER_CHECK];
+
+  assign words = 8 << n_log;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r <= 0;
+      block_in_r <= 0;
+      block_out_r <= 0;
+      block_done_r <= 0;
+      out_left_r <= 0;
+    end else begin
+      cycle_r <= cycle_r + 1;
+      if (i_valid && i_first) begin
+        start_cycle_r[block_in_r%ORDER_CHECK] <= cycle_r;
+        block_order_r[block_in_r%ORDER_CHECK] <= {i_tag.inverse, i_tag.link};
+        block_in_r <= block_in_r + 1;
+      end
+      if (o_valid && o_first) begin
+        block_out_r <= block_out_r + 1;
+        out_left_r  <= words - 1;
+      end else if (o_valid) begin
+        out_left_r <= out_left_r - 1;
+      end
+      if (o_valid && o_last) block_done_r <= block_done_r + 1;
+    end
+  end
+
+  a_block_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_first |-> block_out_r < block_in_r &&
+      block_order_r[block_out_r%ORDER_CHECK] == {o_tag.inverse, o_tag.link} &&
+      cycle_r - start_cycle_r[block_out_r%ORDER_CHECK] >= words);
+  a_block_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_out_r < block_in_r |->
+      cycle_r - start_cycle_r[block_out_r%ORDER_CHECK] <= 2 * words + 32);
+  a_block_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_left_r != 0 |-> o_valid && !o_first);
+  a_block_tagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !o_first |-> out_left_r != 0);
+  a_block_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> o_last == ((o_first ? words : out_left_r) == 1));
+  a_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_done_r == block_in_r && !(i_valid && i_first) && !$past(
+      o_valid
+  ) |-> o_idle);
+  a_order_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_in_r - block_out_r <= ORDER_CHECK);
+`endif
+
 endmodule
