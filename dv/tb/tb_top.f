@@ -5,4 +5,5 @@ dv/tb/tce_tb_sink.sv
 dv/tb/tce_tb_apb.sv
 dv/tb/tce_tb_scoreboard.sv
 dv/tb/tce_tb_sva.sv
+dv/tb/tce_tb_progress.sv
 dv/tb/tb_top.sv
