@@ -648,6 +648,77 @@ module tce_seq
       o_fft_job.iter == link_r[o_fft_job.link].iteration);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ls_job_valid |-> o_ls_job.iter == link_r[o_ls_job.link].iteration);
+
+  // Progress, as in the formal proof. A QUEUED bank starts within
+  // START_MAX cycles when none is processing. While a bank is processing,
+  // a request to a neighbour is open at least once every QUIET_MAX cycles
+  // (links without tones start one per cycle and open none), and the
+  // neighbours answer one within every window. A link gets at most
+  // 8 Niter - 2 answers, so the packet lasts less than a window per answer.
+  localparam int START_MAX = 4;
+  localparam int QUIET_MAX = LINKS + 16;
+  int unsigned start_wait_r;
+  int unsigned quiet_r;
+  int unsigned stall_r;
+  int unsigned window;
+  int unsigned words;
+  int unsigned answers_r[LINKS];
+  int unsigned answers_nxt[LINKS];
+  logic request_open;
+  logic answer;
+
+  assign words = 8 << cfg.n_log;
+  assign window = (6 * words + 64 > 5 * words + 82 ? 6 * words + 64 : 5 * words + 82) + QUIET_MAX +
+      1;
+
+  always_comb begin
+    request_open = o_ls_job_valid || o_fft_job_valid || state_r == SEQ_ANTENNA_WAIT;
+    for (int l = 0; l < LINKS; l++) begin
+      if (link_r[l].phase == LINK_EXCISE_WAIT || link_r[l].phase == LINK_INVERSE_WAIT ||
+          link_r[l].phase == LINK_FORWARD_WAIT || link_r[l].noise_pending != '0) begin
+        request_open = 1'b1;
+      end
+    end
+    answer = ls_fire || fft_fire || out_first || i_decision_valid || i_noise_valid ||
+        i_excise_done || i_antenna_valid;
+    for (int l = 0; l < LINKS; l++) begin
+      answers_nxt[l] = answers_r[l] + 32'(ls_fire && o_ls_job.link == LINK_W'(l)) +
+          32'(fft_fire && o_fft_job.link == LINK_W'(l)) + 32'(out_first && out_link == LINK_W'(l)) +
+          32'(i_decision_valid && i_decision.link == LINK_W'(l)) +
+          32'(i_noise_valid && i_noise.link == LINK_W'(l)) +
+          32'(i_excise_done && i_excise_result.link == LINK_W'(l));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_queued_valid || process_busy || o_process_start) begin
+      start_wait_r <= 0;
+    end else begin
+      start_wait_r <= start_wait_r + 1;
+    end
+
+    if (!i_rst_n || !process_busy) begin
+      quiet_r <= 0;
+      stall_r <= 0;
+      for (int l = 0; l < LINKS; l++) answers_r[l] <= 0;
+    end else begin
+      quiet_r <= request_open || answer ? 0 : quiet_r + 1;
+      stall_r <= answer ? 0 : stall_r + 1;
+      for (int l = 0; l < LINKS; l++) answers_r[l] <= answers_nxt[l];
+    end
+  end
+
+  a_start_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_wait_r < START_MAX);
+  a_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_r < QUIET_MAX);
+  a_answer_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_r < window);
+  for (genvar l = 0; l < LINKS; l++) begin : g_answer_checks
+    a_link_answers :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        answers_r[l] <= 8 * (int'(niter_m1_r) + 1) - 2);
+  end
 `endif
 
 endmodule

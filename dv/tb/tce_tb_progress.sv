@@ -24,7 +24,7 @@ module tce_tb_progress
     input ingest_meta_t [NUM_BANKS-1:0] i_meta
 );
 
-  localparam int QUIET_MAX = 16;
+  localparam int QUIET_MAX = LINKS + 16;
   localparam int DRAIN_SLACK = 64;
   localparam int INGEST_SLACK = 32;
   localparam int START_SLACK = 16;
