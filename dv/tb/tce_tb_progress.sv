@@ -89,6 +89,10 @@ module tce_tb_progress
     int unsigned drain_age_r;
     int unsigned drain_bound_r;
     int unsigned claim_bound;
+    int unsigned own_process;
+    int unsigned other_process;
+    int unsigned own_beats;
+    int unsigned other_beats;
 
     assign claimed = i_claim && i_claim_bank == bank_t'(b);
     assign ingest = i_bank_state[b] == BANK_INGEST;
@@ -97,14 +101,12 @@ module tce_tb_progress
     assign other_held = OTHER != b &&
         (i_bank_state[OTHER] == BANK_READY || i_bank_state[OTHER] == BANK_DRAIN);
 
-    // The other bank may be processing ahead of this one
-    assign claim_bound = ingest_bound(
-        i_bank_cfg[b]
-    ) + process_bound(
-        i_bank_cfg[b]
-    ) + (OTHER != b ? process_bound(
-        i_bank_cfg[OTHER]
-    ) : 0) + START_SLACK;
+    // The other bank may be processing or draining ahead of this one
+    assign own_process = process_bound(i_bank_cfg[b]);
+    assign other_process = OTHER != b ? process_bound(i_bank_cfg[OTHER]) : 0;
+    assign own_beats = packet_beats(i_bank_cfg[b], i_meta[b]);
+    assign other_beats = other_held ? packet_beats(i_bank_cfg[OTHER], i_meta[OTHER]) : 0;
+    assign claim_bound = ingest_bound(i_bank_cfg[b]) + own_process + other_process + START_SLACK;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -132,12 +134,8 @@ module tce_tb_progress
 
         // READY to FREE, in cycles with the sink ready
         if (!held) begin
-          drain_age_r <= 0;
-          drain_bound_r <= packet_beats(
-              i_bank_cfg[b], i_meta[b]
-          ) + DRAIN_SLACK + (other_held ? packet_beats(
-              i_bank_cfg[OTHER], i_meta[OTHER]
-          ) : 0);
+          drain_age_r   <= 0;
+          drain_bound_r <= own_beats + other_beats + DRAIN_SLACK;
         end else if (i_m_axis_tready) begin
           drain_age_r <= drain_age_r + 1;
         end
@@ -147,9 +145,7 @@ module tce_tb_progress
     a_claim_done :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_age_r < claim_bound);
     a_process_done :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) process_age_r < process_bound(
-        i_bank_cfg[b]
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) process_age_r < own_process);
     a_drain_done :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) held |-> drain_age_r < drain_bound_r);
   end
