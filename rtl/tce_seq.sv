@@ -1,7 +1,7 @@
 // Job sequencer: moves banks through PROCESS and runs every link's iterations.
 // Each link keeps a small record and steps through excision pass, inverse
 // feed, decision, forward feed, driven by the handshakes and by the engine
-// output, and a pass that excises lengthens its run. Up to eight links hold a
+// output, for exactly Niter iterations. Up to eight links hold a
 // work slot at once, and every cycle the two feed channels are offered a job
 // from whichever links are ready, so the engine input stays busy while other
 // links wait on the engine latency.
