@@ -33,7 +33,8 @@ ELAB_MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_6
 need_tool = command -v $(1) >/dev/null || { echo "$@: $(1) not found on PATH" >&2; exit 1; }
 need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 
-.PHONY: ci lint elab test coverage model accept mutants mutants-ci mutants-draw synth pnr formal clean
+.PHONY: ci lint elab test coverage model accept mutants mutants-ci mutants-draw synth pnr netlist
+.PHONY: formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 ci:
@@ -177,6 +178,16 @@ pnr:
 	@mkdir -p $(SYN_WORK)
 	$(ORFS) finish
 	$(PYTHON) syn/report.py --stage pnr $(BUILD_DIR)/syn/$(UNIT) $(UNIT)
+
+# Release checks on the whole-block netlist (outside CI): synthesis, one
+# top-level case in Verilator and leaving reset from X in Icarus
+NETLIST := $(BUILD_DIR)/syn/tce_top/results/asap7/tce_top/base/1_2_yosys.v
+NETLIST_CASE ?= basic_4x4_n64
+
+netlist:
+	@$(MAKE) synth UNIT=tce_top
+	@$(call need_file,$(NETLIST))
+	@$(PYTHON) scripts/netlist.py --netlist $(NETLIST) --case $(NETLIST_CASE) --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)

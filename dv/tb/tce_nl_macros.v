@@ -1,0 +1,240 @@
+// Simulation models of the ASAP7 RAM macros for netlist runs
+//
+// The platform's own views are black boxes, so these models stand in for
+// them with the behaviour that tce_ram_sp and tce_rf_2p state. A read returns
+// its word one cycle later. A write, an idle cycle, or a read of the word
+// written in the same cycle leaves the read output undefined.
+
+// Single port, one access per cycle
+module tce_nl_ram_sp (
+    clk,
+    ce_in,
+    we_in,
+    addr_in,
+    wd_in,
+    rd_out
+);
+  parameter DEPTH = 256;
+  parameter WIDTH = 256;
+  parameter ADDR_W = 8;
+
+  input clk;
+  input ce_in;
+  input we_in;
+  input [ADDR_W-1:0] addr_in;
+  input [WIDTH-1:0] wd_in;
+  output reg [WIDTH-1:0] rd_out;
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+    else rd_out <= {WIDTH{1'bx}};
+  end
+endmodule
+
+// One write port and one read port on one clock, write mask per bit
+module tce_nl_rf_2p (
+    clk,
+    wen_in,
+    waddr_in,
+    wdata_in,
+    wmask_in,
+    ren_in,
+    raddr_in,
+    rdata_out
+);
+  parameter DEPTH = 128;
+  parameter WIDTH = 64;
+  parameter ADDR_W = 7;
+
+  input clk;
+  input wen_in;
+  input [ADDR_W-1:0] waddr_in;
+  input [WIDTH-1:0] wdata_in;
+  input [WIDTH-1:0] wmask_in;
+  input ren_in;
+  input [ADDR_W-1:0] raddr_in;
+  output reg [WIDTH-1:0] rdata_out;
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    if (ren_in && !(wen_in && waddr_in == raddr_in)) rdata_out <= mem[raddr_in];
+    else rdata_out <= {WIDTH{1'bx}};
+  end
+endmodule
+
+// Macros by name
+module fakeram7_256x256 (
+    clk,
+    ce_in,
+    we_in,
+    addr_in,
+    wd_in,
+    rd_out
+);
+  input clk;
+  input ce_in;
+  input we_in;
+  input [7:0] addr_in;
+  input [255:0] wd_in;
+  output [255:0] rd_out;
+
+  tce_nl_ram_sp #(
+      .DEPTH (256),
+      .WIDTH (256),
+      .ADDR_W(8)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+endmodule
+
+module fakeram7_64x256 (
+    clk,
+    ce_in,
+    we_in,
+    addr_in,
+    wd_in,
+    rd_out
+);
+  input clk;
+  input ce_in;
+  input we_in;
+  input [5:0] addr_in;
+  input [255:0] wd_in;
+  output [255:0] rd_out;
+
+  tce_nl_ram_sp #(
+      .DEPTH (64),
+      .WIDTH (256),
+      .ADDR_W(6)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+endmodule
+
+// The register files have separate read and write clocks, and the design ties
+// both to its one clock, so the models run on the write clock alone.
+module fakeregfile_128x64 (
+    wclk,
+    rclk,
+    wen_in,
+    waddr_in,
+    wdata_in,
+    wmask_in,
+    ren_in,
+    raddr_in,
+    rdata_out
+);
+  input wclk;
+  input rclk;
+  input wen_in;
+  input [6:0] waddr_in;
+  input [63:0] wdata_in;
+  input [63:0] wmask_in;
+  input ren_in;
+  input [6:0] raddr_in;
+  output [63:0] rdata_out;
+
+  tce_nl_rf_2p #(
+      .DEPTH (128),
+      .WIDTH (64),
+      .ADDR_W(7)
+  ) u_model (
+      .clk      (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
+endmodule
+
+module fakeregfile_64x64 (
+    wclk,
+    rclk,
+    wen_in,
+    waddr_in,
+    wdata_in,
+    wmask_in,
+    ren_in,
+    raddr_in,
+    rdata_out
+);
+  input wclk;
+  input rclk;
+  input wen_in;
+  input [5:0] waddr_in;
+  input [63:0] wdata_in;
+  input [63:0] wmask_in;
+  input ren_in;
+  input [5:0] raddr_in;
+  output [63:0] rdata_out;
+
+  tce_nl_rf_2p #(
+      .DEPTH (64),
+      .WIDTH (64),
+      .ADDR_W(6)
+  ) u_model (
+      .clk      (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
+endmodule
+
+module fakeregfile_32x46 (
+    wclk,
+    rclk,
+    wen_in,
+    waddr_in,
+    wdata_in,
+    wmask_in,
+    ren_in,
+    raddr_in,
+    rdata_out
+);
+  input wclk;
+  input rclk;
+  input wen_in;
+  input [4:0] waddr_in;
+  input [45:0] wdata_in;
+  input [45:0] wmask_in;
+  input ren_in;
+  input [4:0] raddr_in;
+  output [45:0] rdata_out;
+
+  tce_nl_rf_2p #(
+      .DEPTH (32),
+      .WIDTH (46),
+      .ADDR_W(5)
+  ) u_model (
+      .clk      (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
+endmodule
