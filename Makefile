@@ -179,13 +179,18 @@ pnr:
 	$(ORFS) finish
 	$(PYTHON) syn/report.py --stage pnr $(BUILD_DIR)/syn/$(UNIT) $(UNIT)
 
-# Release checks on the whole-block netlist (outside CI): synthesis, one
-# top-level case in Verilator and leaving reset from X in Icarus
-NETLIST := $(BUILD_DIR)/syn/tce_top/results/asap7/tce_top/base/1_2_yosys.v
+# Release checks on the whole-block netlist (outside CI): one top-level case
+# in Verilator and leaving reset from X in Icarus. The synthesis step reruns
+# only when the RTL has changed.
+NETLIST_DIR := $(BUILD_DIR)/syn/tce_top
+NETLIST := $(NETLIST_DIR)/results/asap7/tce_top/base/1_2_yosys.v
 NETLIST_CASE ?= basic_4x4_n64
 
 netlist:
-	@$(MAKE) synth UNIT=tce_top
+	@test -n "$(FLOW_HOME)" || { echo "$@: FLOW_HOME is not set" >&2; exit 1; }
+	@mkdir -p $(NETLIST_DIR)
+	$(MAKE) -C $(abspath $(NETLIST_DIR)) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=tce_top NUM_CORES=$(SYN_CORES) TMPDIR=/tmp synth
 	@$(call need_file,$(NETLIST))
 	@$(PYTHON) scripts/netlist.py --netlist $(NETLIST) --case $(NETLIST_CASE) --jobs $(JOBS)
 

@@ -24,6 +24,10 @@ CELL_FILES = [
 ]
 MACRO_MODELS = "dv/tb/tce_nl_macros.v"
 RESET_BENCH = "dv/tb/tb_netlist_reset.v"
+# Available memory each check needs before it starts, in GB. The Icarus build of
+# the whole block peaks at 7 GB. The Verilator build is estimated from a tce_out
+# netlist build at about 22 kB per cell, which is 14 GB for the whole block.
+MEMORY_NEEDED = {"top": 16, "reset": 8}
 CLOSING = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$")
 
 
@@ -99,6 +103,13 @@ def bench_files():
     sys.path.insert(0, str(ROOT / "scripts"))
     from run_tests import expand_list
     return [path for path in expand_list(ROOT, "dv/tb/tb_top.f") if not path.startswith("rtl/")]
+
+
+def available_gb():
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) / 1e6
+    return 0.0
 
 
 def top_case(args, build, netlist, cells):
@@ -182,7 +193,14 @@ def main():
 
     os.environ["PYTHONPATH"] = os.pathsep.join(
         filter(None, [str(ROOT / "dv/model"), os.environ.get("PYTHONPATH", "")]))
-    results = {check: CHECKS[check](args, build, netlist, cells) for check in checks}
+    results = {}
+    for check in checks:
+        available = available_gb()
+        if available < MEMORY_NEEDED[check]:
+            results[check] = (False, f"needs {MEMORY_NEEDED[check]} GB of available memory, "
+                                     f"{available:.1f} GB available")
+        else:
+            results[check] = CHECKS[check](args, build, netlist, cells)
 
     names = {"top": f"tb_top/{args.case} on the netlist", "reset": "reset from X in Icarus"}
     for check, (ok, detail) in results.items():

@@ -79,6 +79,39 @@ is missing and calls exactly this command. Other targets:
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make formal` | SymbiYosys proof of the bank state machine |
 | `make coverage` | line and branch coverage of every test, 90% target, exclusions in `dv/coverage_waivers.txt` |
+| `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
+
+### Netlist checks
+
+Before a release, `make netlist` checks the gate-level netlist of the whole
+block. It first brings the `make synth` netlist up to date, which reruns
+synthesis only when the RTL has changed. It then runs two checks with the
+ASAP7 standard-cell models and the RAM macro models in
+`dv/tb/tce_nl_macros.v`:
+
+- `basic_4x4_n64` through the top-level testbench in Verilator, with
+  `TCE_NETLIST` defined so that the testbench instantiates the netlist,
+  random initial state and the port assertions bound to `tce_top`;
+- leaving reset in Icarus (`dv/tb/tb_netlist_reset.v`), where every flop and
+  RAM word starts unknown and data inputs stay unknown while their valid or
+  select is low. TREADY, TVALID, TLAST, PREADY, PSLVERR and `o_irq` must be
+  known and at their specified values in every cycle from the first edge of
+  a four-cycle reset to 400 cycles after it, with an ID read in the first
+  cycle after reset and a write to ID that must fail.
+
+The target fails when a tool, the netlist or a closing line is missing, when
+a step crashes or times out, and when the machine has less memory available
+than the check needs. It stays out of CI because synthesis alone takes most
+of CI's two hours and the Verilator build needs more memory than a machine
+running layout has free. It runs by hand before a release, on a machine with
+no other large job. These are the steps as measured:
+
+| Step | Wall time | Peak memory | Command |
+| --- | --- | --- | --- |
+| Whole-block synthesis, 666,918 cells, on a machine shared with layout runs | 1 h 27 min | 3.8 GB | `make synth` |
+| Icarus build of the netlist and harness | 91 s | 7.0 GB | `scripts/netlist.py --check reset`, as `make netlist` runs it |
+| Icarus reset run, 407 checked cycles | 126 s | 2.5 GB | same |
+| Verilator build of the netlist testbench | not completed | above 6.5 GB when stopped | `scripts/netlist.py --check top` |
 
 ## Measured results
 
@@ -97,6 +130,7 @@ requirements' own figures.
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,496 cells, 51 macros (16 fakeram7_256x256, 8 fakeram7_64x256, 9 fakeregfile_128x64, 18 fakeregfile_32x46), 147,451 um2, worst setup slack +1,269 ps before placement | `make synth` |
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.0% of branches, 57 of 57 cover points | `make coverage` |
+| Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed | `make netlist` (reset check) |
 | Planted faults (mutants) | 30, at most two waived | 28 killed, 2 proved equivalent by reading and waived with their reasons | `make mutants` |
 
 The model alone (`make model`) shows the same accuracy and tap-count
@@ -121,10 +155,14 @@ feature or check not yet built.
 - The plan's link-loop budget at N = 64 (128 cycles from one inverse feed of
   a link to its next) is about 132 cycles with an excision pass in the loop,
   measured in a unit harness. `make test` does not print it.
-- No layout (`make pnr`) and no hold timing yet. The release checks on the
-  synthesized netlist (one top-level test, and leaving reset from X in
-  Icarus) have no target yet, and Icarus does not parse the package's
-  struct-constant syntax.
+- No layout (`make pnr`) and no hold timing yet. Icarus does not parse the
+  package's struct-constant syntax, so it reads only the netlist.
+- `basic_4x4_n64` has not yet run on the netlist. The Verilator build of the
+  whole block was stopped twice to leave memory for layout runs, once at
+  6.5 GB after 171 s and once in hierarchical mode at 6.5 GB for the top
+  process and 4.3 GB for one block. Scaled from a `tce_out` netlist build
+  (430 MB for 19,654 cells), it needs about 14 GB, so `make netlist` asks
+  for 16 GB available before it starts.
 - The formal proof covers the bank state machine alone, at two banks. Its
   progress bound (every claimed bank FREE or READY within 34 cycles with fair
   inputs) exists only as a formal assertion, because with IDLE_LIMIT = 0 a
