@@ -1,12 +1,12 @@
 // Reset from an unknown state on the synthesized netlist
 `timescale 1ns / 1ps
 module tb_netlist_reset;
-  parameter RESET_CYCLES = 4;
-  parameter RUN_CYCLES = 400;
-  parameter WATCHDOG = 1000;
+  parameter int RESET_CYCLES = 4;
+  parameter int RUN_CYCLES = 400;
+  parameter int WATCHDOG = 1000;
 
-  localparam ID_ADDR = 12'h000;
-  localparam ID_VALUE = 32'h5443_4531;
+  localparam logic [11:0] ID_ADDR = 12'h000;
+  localparam logic [31:0] ID_VALUE = 32'h5443_4531;
 
   reg clk;
   reg rst_n;
@@ -84,7 +84,7 @@ module tb_netlist_reset;
     end
   end
 
-  task check;
+  task automatic check;
     input [8*16-1:0] name;
     input [31:0] actual;
     input [31:0] expected;
@@ -122,7 +122,7 @@ module tb_netlist_reset;
   end
 
   // APB setup and access phases, changed just after each edge
-  task apb_access;
+  task automatic apb_access;
     input write;
     input [11:0] address;
     begin

@@ -14,9 +14,9 @@ module tce_nl_ram_sp (
     wd_in,
     rd_out
 );
-  parameter DEPTH = 256;
-  parameter WIDTH = 256;
-  parameter ADDR_W = 8;
+  parameter int DEPTH = 256;
+  parameter int WIDTH = 256;
+  parameter int ADDR_W = 8;
 
   input clk;
   input ce_in;
@@ -25,7 +25,7 @@ module tce_nl_ram_sp (
   input [WIDTH-1:0] wd_in;
   output reg [WIDTH-1:0] rd_out;
 
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] mem[DEPTH];
 
   always @(posedge clk) begin
     if (ce_in && we_in) mem[addr_in] <= wd_in;
@@ -45,9 +45,9 @@ module tce_nl_rf_2p (
     raddr_in,
     rdata_out
 );
-  parameter DEPTH = 128;
-  parameter WIDTH = 64;
-  parameter ADDR_W = 7;
+  parameter int DEPTH = 128;
+  parameter int WIDTH = 64;
+  parameter int ADDR_W = 7;
 
   input clk;
   input wen_in;
@@ -58,7 +58,7 @@ module tce_nl_rf_2p (
   input [ADDR_W-1:0] raddr_in;
   output reg [WIDTH-1:0] rdata_out;
 
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] mem[DEPTH];
 
   always @(posedge clk) begin
     if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
