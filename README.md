@@ -109,7 +109,7 @@ no other large job. These are the steps as measured:
 | Step | Wall time | Peak memory | Command |
 | --- | --- | --- | --- |
 | Whole-block synthesis, 666,918 cells, on a machine shared with layout runs | 1 h 27 min | 3.8 GB | `make synth` |
-| Icarus build of the netlist and harness | 91 s | 7.0 GB | `scripts/netlist.py --check reset`, as `make netlist` runs it |
+| Icarus build of the netlist and harness | 94 s | 7.0 GB | `scripts/netlist.py --check reset`, as `make netlist` runs it |
 | Icarus reset run, 407 checked cycles | 126 s | 2.5 GB | same |
 | Verilator build of the netlist testbench | not completed | above 6.5 GB when stopped | `scripts/netlist.py --check top` |
 
