@@ -33,7 +33,8 @@ ELAB_MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_6
 need_tool = command -v $(1) >/dev/null || { echo "$@: $(1) not found on PATH" >&2; exit 1; }
 need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 
-.PHONY: ci lint elab test coverage model accept mutants mutants-ci mutants-draw equiv synth pnr formal clean
+.PHONY: ci lint elab test coverage model accept mutants mutants-ci mutants-draw equiv
+.PHONY: synth pnr netlist formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 ci:
@@ -183,6 +184,21 @@ pnr:
 	@mkdir -p $(SYN_WORK)
 	$(ORFS) finish
 	$(PYTHON) syn/report.py --stage pnr $(BUILD_DIR)/syn/$(UNIT) $(UNIT)
+
+# Release checks on the whole-block netlist (outside CI): one top-level case
+# in Verilator and leaving reset from X in Icarus. The synthesis step reruns
+# only when the RTL has changed.
+NETLIST_DIR := $(BUILD_DIR)/syn/tce_top
+NETLIST := $(NETLIST_DIR)/results/asap7/tce_top/base/1_2_yosys.v
+NETLIST_CASE ?= basic_4x4_n64
+
+netlist:
+	@test -n "$(FLOW_HOME)" || { echo "$@: FLOW_HOME is not set" >&2; exit 1; }
+	@mkdir -p $(NETLIST_DIR)
+	$(MAKE) -C $(abspath $(NETLIST_DIR)) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=tce_top NUM_CORES=$(SYN_CORES) TMPDIR=/tmp synth
+	@$(call need_file,$(NETLIST))
+	@$(PYTHON) scripts/netlist.py --netlist $(NETLIST) --case $(NETLIST_CASE) --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)
