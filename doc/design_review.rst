@@ -202,7 +202,16 @@ Model runs
        before iteration 1 come close (1 of 56 points above 1 dB). The
        second sweep was not built, because its extra read of up to N/8
        cycles per pass would take the worst N = 64 latency from 1,149 to
-       about 1,277 cycles against 1,280.
+       about 1,277 cycles against 1,280. A received-power test before
+       iteration 1 does meet the figure in the model: a tone whose power
+       summed over the symbols exceeds 12 times the antenna's mean, with
+       the mean taken again without the tones above 4 times it, is treated
+       as erased. At 208 channels per point every point is within 1 dB
+       (worst +0.77 dB), every interferer tone is found and no clean tone
+       is flagged. It needs a new register field, a per-antenna power sum
+       in ingest and two scans through the least-squares port at the start
+       of processing (about 76 cycles at N = 64), so it is a change of the
+       architecture and was not built in this release.
      - ``make accept``, ``interferers``
    * - M2
      - Clean channels at 30 dB and 512 tones. sigma2 falls below the

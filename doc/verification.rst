@@ -489,7 +489,7 @@ those assumptions is proved.
        with a DRAIN bank
      - ``tce_out_stream``
    * - process start and done, and the PROCESS bound
-     - the sequencer proofs (``tce_seq*``)
+     - ``tce_seq`` and ``tce_seq_bound``
 
 Ingest
 ~~~~~~
@@ -607,13 +607,95 @@ controls taken from the wrong beat. Each left one of the six runs unproved
 each. With ``CLOSE_MAX`` set to 6, the ``tce_ingest`` proof fails with a
 counterexample.
 
+Sequencer
+~~~~~~~~~
+
+The sequencer proofs show that a packet leaves PROCESS within a bound. The
+harness runs ``tce_seq`` with the real bank state machine and replaces
+refill, the engine and tapdet by what they promise. Every request that the
+sequencer makes of them is an open request: a job on either channel, a block
+to return, a decision and a noise result per inverse block, an excision
+result and the antenna step. The harness answers open requests in any order
+and at any time, but it must answer one once W cycles pass without an
+answer. The contracts below, which are assertions in those units, limit every
+answer to 122 cycles at N = 64, and the proof shows that the sequencer never
+spends LINKS + 16 = 32 cycles with no request open, so W = 155 holds for the
+real units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contract, checked as SVA in every top-level case and in the unit's own testbench
+     - Figure
+   * - ``tce_refill``
+     - a job offered on either channel is accepted within
+     - 6 N/8 + 64 cycles
+   * - ``tce_refill``
+     - blocks start in acceptance order, each after at most this many idle
+       feed cycles
+     - 3 N/8 + 48 cycles
+   * - ``tce_refill``
+     - excision results in order, each within this many cycles of its
+       acceptance or the previous result
+     - 6 N/8 + 64 cycles
+   * - ``tce_xform``
+     - whole blocks in order, the first word after the last input word and
+       within this many cycles of the first
+     - 2 N/8 + 32 cycles
+   * - ``tce_tapdet``
+     - one decision per inverse block, after its last word
+     - exactly 8 cycles
+   * - ``tce_tapdet``
+     - one noise result per inverse block, in order, within this many cycles
+       of its last word or the previous result
+     - 32 cycles
+   * - ``tce_tapdet``
+     - the antenna step answered within
+     - 16 cycles
+
+``tce_seq`` proves by k-induction (depth 3) that a QUEUED bank enters PROCESS
+within 4 cycles when none is processing, that its start and done pulses are
+legal for the bank state machine, that it never goes 32 cycles without an
+open request, and that a link gets at most 8 Niter - 2 answers. Hand-written
+lemmas tie each link record to its open requests. ``tce_seq_bound`` assumes
+those results and proves by k-induction (depth 2) that PROCESS ends within
+(links * (8 Niter - 2) + 2) * W cycles. That is 1,240 cycles at 1x1 with one
+iteration, 2,480 with two, 4,030 at 2x2 with one and 8,990 with two. In
+general W = max(6 N/8 + 64, 5 N/8 + 82) + LINKS + 17, which gives 481 at N =
+512.
+
+The proof covers N = 64, 1x1 and 2x2, one or two iterations, BETA zero or
+not, antennas with and without known tones, and passes that remove every
+tone. Ingest claims, aborts and queues the other bank freely, which includes
+an abort between two training symbols while a bank processes, and the output
+drains at will. It leaves out other sizes, more than four links, three or
+four iterations, the one-bank build, the contents of jobs and results, and
+the inside of refill, the engine and tapdet, whose contracts are checked in
+simulation only. The window rule is argued from those contracts, and
+``a_answer_window`` in ``tce_seq`` checks it in every case. The bank proof
+keeps its own abstract bounds (8 cycles for ingest and processing), because
+a counter that reaches the proved figure of 8,990 cycles does not converge
+under ``abc pdr``. The chain from the unit bounds to the bank bound is
+therefore argued, not one proof.
+
+In simulation, ``dv/tb/tce_tb_progress.sv`` checks in every top-level case
+that a claimed bank reaches FREE or READY, a PROCESS bank READY, and a READY
+bank FREE, within bounds computed from the packet's configuration, with the
+PROCESS bound given by the formula above. An INGEST bank counts a cycle only
+when a beat is accepted, when ``IDLE_LIMIT`` is not zero, or after the
+packet's TLAST, and READY and DRAIN count only cycles with the sink ready. A
+source or sink that stops therefore never fires the check, and it is armed
+in every case. Its bounds are loose (170,274 cycles at 4x4, N = 512 and three
+iterations), so it finds hangs, not slowness.
+
 Results
 ~~~~~~~
 
 These times were measured by ``make formal``, which runs the proofs one at a
-time and took 2 minutes 12 seconds in all. The ``abc pdr`` times vary with
-the load on the machine, and ``tce_ingest`` has taken up to 90 s. The
-sequencer proofs are not in this table.
+time and took 3 minutes 23 seconds in all on a machine shared with other
+jobs. The ``abc pdr`` times vary with the load, and ``tce_ingest`` has taken
+up to 90 s.
 
 .. list-table::
    :header-rows: 1
@@ -658,6 +740,14 @@ sequencer proofs are not in this table.
      - k-induction, depth 6
      - pass
      - 6 s
+   * - ``tce_seq``
+     - k-induction, depth 3
+     - pass
+     - 29 s
+   * - ``tce_seq_bound``
+     - k-induction, depth 2
+     - pass
+     - 34 s
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
