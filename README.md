@@ -121,19 +121,23 @@ requirements' own figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | 871 cycles with BETA = 0; 1,043 to 1,346 cycles over ten channels with BETA at its reset value (missed, see known issues) | `make test` (`latency_n64`, `latency_excision`) |
-| Same, N = 512 | 9,000 cycles | 6,373 cycles with BETA = 0; 6,809 to 7,790 with BETA at its reset value | `make test` (`latency_n512`, `latency_excision`) |
+| Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | met: 871 cycles with BETA = 0; 1,039 to 1,072 over ten channels at reset registers; 1,055 to 1,149 in the worst cases (every link excising in both passes, a mixed pattern, noise only, both prefixes) | `make test` (`latency_n64`, `latency_excision`, `latency_worst_n64`) |
+| Same, N = 512 | 9,000 cycles | met: 6,373 cycles with BETA = 0; 6,809 to 6,821 at reset registers; 6,757 to 6,949 in the worst cases | `make test` (`latency_n512`, `latency_excision`, `latency_worst_n512`) |
 | Transform engine latency, first word in to first word out | 2 N/8 + 32 | 33, 53, 86 and 151 cycles at N = 64, 128, 256 and 512 | `make test` (`tb_xform`) |
-| Accuracy, RTL NMSE against the double-precision model, 0 to 30 dB, 5/8/12 taps, N = 64 and 512, 208 channels per point | within 0.5 dB | largest difference +0.29 dB, met at all 42 points | `make accept` |
-| Tap count against the double-precision model, 10 dB and above | 95% | 99.6% (6,215 of 6,240), misses printed | `make accept` |
-| Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | 54 of 56 points met; worst +1.12 dB (N = 64, 0 dB, four tones) and +1.02 dB (N = 512, 10 dB, four tones) | `make accept` |
+| Accuracy, RTL NMSE against the double-precision model, 0 to 30 dB, 5/8/12 taps, N = 64 and 512, 208 channels per point | within 0.5 dB | met: largest difference +0.29 dB at all 42 points | `make accept` |
+| Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
+| Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), see known issues | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
+| Formal proofs: bank ownership, ingest progress, output order, samples, transport and drain progress, sequencer progress | proved, unbounded | all 11 proofs pass in 3 min 23 s | `make formal` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
-| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,496 cells, 51 macros (16 fakeram7_256x256, 8 fakeram7_64x256, 9 fakeregfile_128x64, 18 fakeregfile_32x46), 147,451 um2, worst setup slack +1,269 ps before placement | `make synth` |
+| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement | `make synth` |
+| Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed | `make netlist` (reset check) |
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.0% of branches, 57 of 57 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants`, `make equiv` |
-| Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed | `make netlist` (reset check) |
-| Formal proofs: bank ownership, ingest progress, output order, samples, transport and drain progress | proved, unbounded | all 9 proofs pass in about two minutes | `make formal` |
+
+The latency is counted from the input TLAST handshake to the first cycle in
+which header beat 0 is valid, so it includes the output's start after the bank
+becomes READY and bounds the time to the last estimate word written.
 
 The acceptance runs of `make accept` use 4x4 with four training symbols and
 three iterations, CP = N/4, the standard tone map and training drawn per
@@ -142,46 +146,65 @@ OUT_SCALE 0, BETA 6.0 (0x0600), LONG_RATIO 24, SIGMA2_FLOOR 0 and the
 Hadamard COVER, so only N_LOG differs from reset. The runs with and without
 the interferer use the same settings. The command prints the register words
 of every run, checks that they agree, and lists the tones excised per link on
-the channels without an interferer at each size and SNR.
+the channels without an interferer at each size and SNR. On those channels
+the mean is at most 0.07 per link at N = 64 and 0.76 to 0.89 at N = 512 from
+0 to 10 dB, falling to 0.02 at 25 dB and 0 at 30 dB.
 
 The model alone (`make model`) shows the same accuracy and tap-count
 results on one link with one symbol. The synthesis slack is the flow's
-estimate before placement, with no wires and no clock tree. No layout has
-been run yet, so no figure here is post-route, and hold has not been timed.
-The whole block is well past 40,000 cells, so layout will run unit by unit
-from `syn/config.mk` with `UNIT` set.
+estimate before placement, with no wires and no clock tree.
 
 ## Known issues
 
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Latency with excision at the reset BETA: a false excision at low SNR
-  extends a link by two iterations, and the N = 64 figure reaches 1,346
-  cycles against 1,280 on the `latency_excision` set (known-issue case). With
-  BETA = 0 it is 871 cycles.
-- Interference: 2 of 56 acceptance points are above the 1 dB limit, +1.12 dB
-  at N = 64, 0 dB, four tones and +1.02 dB at N = 512, 10 dB, four tones
-  (`make accept`). Two threshold changes were tried (see the review table).
-- The plan's link-loop budget at N = 64 (128 cycles from one inverse feed of
-  a link to its next) is about 132 cycles with an excision pass in the loop,
-  measured in a unit harness. `make test` does not print it.
-- No layout (`make pnr`) and no hold timing yet. Icarus does not parse the
-  package's struct-constant syntax, so it reads only the netlist.
+- Interference (`make accept`): with exactly three iterations, 28 of 56
+  points are more than 1 dB worse than without the interferer. A pass that
+  excises restarts from the interpolated spectrum, so the jammed link gets
+  one refinement fewer, and a weak interferer tone found only in the last
+  iteration leaves that link unrefined. Several excision rules were tried in
+  the model and none meets the figure (review table, M1). A received-power
+  test before the first iteration meets it at every point in the model but
+  is a change of the architecture and is not built. The missed points, in dB
+  above the figure without the interferer:
+
+  | N | SNR | 1 tone | 2 tones | 3 tones | 4 tones |
+  | --- | --- | --- | --- | --- | --- |
+  | 64 | 0 dB | met | met | met | +2.42 |
+  | 64 | 5 dB | met | met | met | +1.59 |
+  | 64 | 10 dB | met | met | +2.50 | +3.12 |
+  | 64 | 15 dB | met | met | +2.78 | +7.67 |
+  | 64 | 20 dB | met | met | +3.55 | +3.89 |
+  | 64 | 25 dB | met | +1.68 | +2.54 | +16.93 |
+  | 64 | 30 dB | +1.35 | +2.36 | +15.51 | +16.88 |
+  | 512 | 15 dB | met | met | met | +1.36 |
+  | 512 | 20 dB | +2.02 | +2.23 | +2.31 | +2.87 |
+  | 512 | 25 dB | +1.54 | +1.80 | +2.01 | +2.40 |
+  | 512 | 30 dB | +1.66 | +2.15 | +2.32 | +2.63 |
+
+- On clean channels at N = 512 and 0 to 10 dB, about 0.8 tones per link are
+  excised at the reset BETA, and each costs the link a restart.
 - `basic_4x4_n64` has not yet run on the netlist. The Verilator build of the
-  whole block was stopped twice to leave memory for layout runs, once at
-  6.5 GB after 171 s and once in hierarchical mode at 6.5 GB for the top
-  process and 4.3 GB for one block. Scaled from a `tce_out` netlist build
-  (430 MB for 19,654 cells), it needs about 14 GB, so `make netlist` asks
-  for 16 GB available before it starts.
-- The bank proof's progress bound (every claimed bank FREE or READY within
-  34 cycles) holds under its own abstract environment and has no simulation
-  counterpart. Simulation checks the bounds of the ingest and output stages
-  instead, in the testbench's assertion module.
-- The formal proofs run at two banks only, and the output proofs at N = 64
-  only. The `NUM_BANKS = 1` build and larger N are covered by simulation
-  alone, including the same properties as concurrent SVA.
+  whole block needs about 14 GB, which was not free while layout ran.
+  `make netlist` stays out of CI because synthesis alone takes most of CI's
+  two hours. Icarus does not parse the package's struct-constant syntax, so
+  it reads only the netlist.
+- The bank proof keeps abstract stage bounds of 8 cycles. The unit proofs
+  give the real figures (ingest within 7 cycles of the end of its packet,
+  PROCESS within 8,990 cycles at 2x2 with two iterations, the drain within 7
+  + 4 P cycles), and the chain between them is argued, not one proof.
+- The sequencer proof covers N = 64, 1x1 and 2x2, one or two iterations and
+  two banks. The output proofs run at N = 64 and two banks. Larger N, more
+  links, three or four iterations and the `NUM_BANKS = 1` build are covered
+  by simulation alone, including the same properties as concurrent SVA.
 - The formal proofs of `tce_out` check that each data beat carries the
   samples of its own tone, beat and links, with every exponent and the
   output scale at zero. The shift, rounding and saturation are checked
   against the model by the scoreboard only.
+- The refill contract bounds (feed gap and excision gap) come from queue
+  depths and the largest waits seen in simulation, not from a proof of refill.
+- The block exponent ranges are worst-case bounds from the number formats,
+  checked by assertions in simulation, not by a formal proof.
+- `make mutants` takes about 30 minutes at two jobs on a loaded machine, most
+  of CI's half-hour aim.
