@@ -53,4 +53,11 @@ export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Pins on every track, because a unit laid out alone has far more ports than
+# a small die has pin slots at the default spacing of two tracks
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Slack per corner and unrouted nets
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
+
 export TMPDIR = /tmp
