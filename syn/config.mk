@@ -5,48 +5,33 @@ SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO_DIR := $(abspath $(SYN_DIR)/..)
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 
-# Runs that lay out a submodule with the parameters of one of its instances
-RUN_MODULE_tce_xform_sdf32 = tce_xform_sdf
-RUN_PARAMS_tce_xform_sdf32 = DIST 32 STAGE 0
-RUN_MODULE_tce_xform_sdf16 = tce_xform_sdf
-RUN_PARAMS_tce_xform_sdf16 = DIST 16 STAGE 1
-RUN_MODULE_tce_xform_sdf8 = tce_xform_sdf
-RUN_PARAMS_tce_xform_sdf8 = DIST 8 STAGE 2
-RUN_MODULE_tce_xform_sdf4 = tce_xform_sdf
-RUN_PARAMS_tce_xform_sdf4 = DIST 4 STAGE 3
-RUN_MODULE_tce_xform_sdf2 = tce_xform_sdf
-RUN_PARAMS_tce_xform_sdf2 = DIST 2 STAGE 4
-RUN_MODULE_tce_xform_sdf1 = tce_xform_sdf
-RUN_PARAMS_tce_xform_sdf1 = DIST 1 STAGE 5
-
-# Layout wrappers in syn/ and the file list of the module they wrap
+# Layout wrappers in syn/ and the file list of the unit they draw on
 RUN_LIST_tce_layout_rotate = rtl/tce_xform.f
+RUN_LIST_tce_layout_sdf = rtl/tce_xform.f
 
-MODULE := $(or $(RUN_MODULE_$(UNIT)),$(UNIT))
-WRAPPER := $(wildcard $(SYN_DIR)/$(MODULE).sv)
+WRAPPER := $(wildcard $(SYN_DIR)/$(UNIT).sv)
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(MODULE)
+export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
-export VERILOG_TOP_PARAMS = $(RUN_PARAMS_$(UNIT))
 
 # Source files, from the file lists with nested lists expanded. A submodule
 # without a list of its own takes the list of the unit that holds it.
-expand_list = ${shell cd $(REPO_DIR) && sh -c 'expand() { \
+expand_list = ${if $(1),${shell cd $(REPO_DIR) && sh -c 'expand() { \
 	while read -r first second rest || [ -n "$$first" ]; do case "$$first" in \
 	""|//*) ;; -f|-F) expand < "$$second" ;; *) echo "$(REPO_DIR)/$$first" ;; esac; done; }; \
-	expand < $(1)'}
+	expand < $(1)'}}
 
-ifneq ($(wildcard $(REPO_DIR)/rtl/$(MODULE).f),)
-  UNIT_LISTS := rtl/$(MODULE).f
+ifneq ($(wildcard $(REPO_DIR)/rtl/$(UNIT).f),)
+  UNIT_LISTS := rtl/$(UNIT).f
 else
   UNIT_LISTS := $(or $(RUN_LIST_$(UNIT)),$(firstword $(shell cd $(REPO_DIR) && \
-	grep -l -x 'rtl/$(MODULE).sv' $(filter-out %/tce_top.f,$(wildcard $(REPO_DIR)/rtl/*.f)))))
+	grep -l -x 'rtl/$(UNIT).sv' $(filter-out %/tce_top.f,$(wildcard $(REPO_DIR)/rtl/*.f)))))
 endif
 ifeq ($(UNIT_LISTS),)
-  $(error no file list holds $(MODULE))
+  $(error no file list holds $(UNIT))
 endif
-ifeq ($(MODULE),tce_top)
+ifeq ($(UNIT),tce_top)
   SHARED_FILES :=
 else
   SHARED_FILES := $(addprefix $(REPO_DIR)/,rtl/tce_pkg.sv rtl/tce_ram_sp.sv rtl/tce_rf_2p.sv)
