@@ -5,28 +5,39 @@ SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO_DIR := $(abspath $(SYN_DIR)/..)
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 
+# Layout wrappers in syn/ and the file list of the unit they draw on
+RUN_LIST_tce_layout_rotate = rtl/tce_xform.f
+RUN_LIST_tce_layout_sdf = rtl/tce_xform.f
+
+WRAPPER := $(wildcard $(SYN_DIR)/$(UNIT).sv)
+
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-# Source files, from the file lists with nested lists expanded
-expand_list = ${shell cd $(REPO_DIR) && sh -c 'expand() { \
+# Source files, from the file lists with nested lists expanded. A submodule
+# without a list of its own takes the list of the unit that holds it.
+expand_list = ${if $(1),${shell cd $(REPO_DIR) && sh -c 'expand() { \
 	while read -r first second rest || [ -n "$$first" ]; do case "$$first" in \
 	""|//*) ;; -f|-F) expand < "$$second" ;; *) echo "$(REPO_DIR)/$$first" ;; esac; done; }; \
-	expand < $(1)'}
+	expand < $(1)'}}
 
+ifneq ($(wildcard $(REPO_DIR)/rtl/$(UNIT).f),)
+  UNIT_LISTS := rtl/$(UNIT).f
+else
+  UNIT_LISTS := $(or $(RUN_LIST_$(UNIT)),$(firstword $(shell cd $(REPO_DIR) && \
+	grep -l -x 'rtl/$(UNIT).sv' $(filter-out %/tce_top.f,$(wildcard $(REPO_DIR)/rtl/*.f)))))
+endif
+ifeq ($(UNIT_LISTS),)
+  $(error no file list holds $(UNIT))
+endif
 ifeq ($(UNIT),tce_top)
-  UNIT_LISTS := rtl/tce_top.f
   SHARED_FILES :=
 else
-  UNIT_LISTS := rtl/$(UNIT).f
   SHARED_FILES := $(addprefix $(REPO_DIR)/,rtl/tce_pkg.sv rtl/tce_ram_sp.sv rtl/tce_rf_2p.sv)
 endif
-ifeq ($(wildcard $(REPO_DIR)/$(UNIT_LISTS)),)
-  $(error $(UNIT_LISTS) does not exist)
-endif
 
-export VERILOG_FILES = $(SHARED_FILES) $(call expand_list,$(UNIT_LISTS))
+export VERILOG_FILES = $(SHARED_FILES) $(foreach list,$(UNIT_LISTS),$(call expand_list,$(list))) $(WRAPPER)
 export VERILOG_DEFINES = -DSYNTHESIS
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
@@ -34,6 +45,10 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+# A wrapper is flattened, so the lanes it leaves undriven are removed
+ifneq ($(WRAPPER),)
+  export SYNTH_HIERARCHICAL = 0
+endif
 export ADDER_MAP_FILE :=
 
 # Macros behind the RAM wrappers
@@ -52,5 +67,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Pins on every track, because a unit laid out alone has far more ports than
+# a small die has pin slots at the default spacing of two tracks
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Slack per corner and unrouted nets
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
 
 export TMPDIR = /tmp
