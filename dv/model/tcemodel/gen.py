@@ -104,9 +104,9 @@ class Generator:
         self.emit("BEAT %05x %d %048x" % (tuser, tlast, tdata))
         return event
 
-    def idle(self, cycles):
+    def idle(self, cycles, exact=False):
         margin = self.block.idle_margin()
-        if margin is not None and abs(cycles - margin) < IDLE_GUARD:
+        if margin is not None and not exact and abs(cycles - margin) < IDLE_GUARD:
             raise CaseError("idle gap of %d cycles too close to IDLE_LIMIT" % cycles)
         self.block.idle_cycles(cycles)
         self.emit("IDLE %d" % cycles)
@@ -202,6 +202,12 @@ class Generator:
             value |= 4 << (3 * bank)
         self.emit("POLL 00c %08x %08x %d" % (value, value, step.get("max_cycles", 100000)))
 
+    def op_poll(self, step):
+        self.settle()
+        self.emit("POLL %03x %08x %08x %d" % (number(step.get("addr", "STATUS")),
+                                             number(step["value"]), number(step["mask"]),
+                                             step.get("max_cycles", 100000)))
+
     def op_poll_free(self, step):
         if self.block.status_known() is None:
             raise CaseError("poll for free banks while the model holds a bank")
@@ -296,6 +302,8 @@ class Generator:
                         spec.get("antennas")) for spec in step.get("interferers", [])]
         yi, yq, erase, _ = stim.receive(self.rng, cfg, response, step.get("snr_db", 25.0),
                                         step.get("backoff", 8.0), interferers, erase)
+        for antenna in step.get("rail_antennas", []):
+            stim.rail_antenna(self.rng, yi, yq, antenna)
         return yi, yq, erase
 
     def op_packet(self, step):
@@ -327,7 +335,8 @@ class Generator:
         if "cut" in step:
             beat_list = beat_list[:step["cut"]]
 
-        gaps = {gap["after"]: gap["cycles"] for gap in step.get("gaps", [])}
+        gaps = {gap["after"]: (gap["cycles"], gap.get("exact", False))
+                for gap in step.get("gaps", [])}
         during = {item["after"]: item["steps"] for item in step.get("during", [])}
         latency = step.get("latency")
         label = step.get("label", "")
@@ -337,7 +346,7 @@ class Generator:
                 self.emit("LATSTART")
             self.beat(*beat)
             if index in gaps:
-                self.idle(gaps[index])
+                self.idle(*gaps[index])
             if index in during:
                 self.run(during[index])
         if latency:

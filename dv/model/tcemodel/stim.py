@@ -150,6 +150,13 @@ def railed(rng, cfg):
     return yi, yq, np.zeros(shape, dtype=bool)
 
 
+def rail_antenna(rng, yi, yq, antenna):
+    """Puts every sample of one antenna at a rail, with random signs."""
+    shape = yi[:, antenna].shape
+    yi[:, antenna] = np.where(rng.random(shape) < 0.5, RAIL_LOW, RAIL_HIGH)
+    yq[:, antenna] = np.where(rng.random(shape) < 0.5, RAIL_LOW, RAIL_HIGH)
+
+
 def noise_only(rng, cfg, rms=64.0):
     shape = (cfg.nsym, 4, cfg.size)
     yi = np.rint(rms * rng.standard_normal(shape)).astype(np.int64)
