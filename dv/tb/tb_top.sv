@@ -48,6 +48,9 @@ module tb_top;
   clocking cb @(posedge clk);
     input cycle;
     input irq;
+    input m_tvalid;
+    input m_tlast;
+    input m_tready;
   endclocking
   /* verilator lint_on UNDRIVEN */
 
@@ -160,6 +163,8 @@ module tb_top;
 
   tce_tb_sink u_sink (
       .i_clk   (clk),
+      .i_tvalid(m_tvalid),
+      .i_tlast (m_tlast),
       .o_tready(m_tready)
   );
 
@@ -228,6 +233,16 @@ module tb_top;
       finish_run();
     end
   end
+
+  // An APB write that the script ties to the next input beat, and a held
+  // output TLAST beat that the next input beat releases
+  bit sync_write = 1'b0;
+  logic [APB_ADDR_W-1:0] sync_addr;
+  logic [APB_DATA_W-1:0] sync_data;
+  logic [3:0] sync_strb;
+  int sync_error;
+  int sync_offset;
+  bit sync_release = 1'b0;
 
   // Script commands
   task automatic do_reset(input int cycles);
@@ -360,6 +375,101 @@ module tb_top;
           ));
   endtask
 
+  // Holds back the TLAST beat of the output packet now leaving, until the next
+  // BEAT command hands it over at the edge that accepts that beat.
+  task automatic do_synclast(input string line);
+    longint unsigned max_cycles;
+    longint unsigned start;
+    if (field_count(line) != 2 || $sscanf(line, "%*s %d", max_cycles) != 1) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    u_sink.hold_last = 1'b1;
+    start = cb.cycle;
+    do begin
+      @(cb);
+      if (cb.cycle - start >= max_cycles) begin
+        check(1'b0, $sformatf("cycle %0d: %s found no TLAST beat", cb.cycle, line));
+        u_sink.hold_last = 1'b0;
+        return;
+      end
+    end while (!(cb.m_tvalid && cb.m_tlast));
+    sync_release = 1'b1;
+  endtask
+
+  // The next BEAT's handshake comes OFFSET edges after the edge that
+  // completes this write.
+  task automatic do_apbwsync(input string line);
+    if (field_count(
+            line
+        ) != 6 || $sscanf(
+            line, "%*s %h %h %h %d %d", sync_addr, sync_data, sync_strb, sync_error, sync_offset
+        ) != 5 || sync_offset < -8 || sync_offset > 8) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    sync_write = 1'b1;
+  endtask
+
+  // A beat with the pending synchronized write, or a held TLAST beat, at the
+  // same edge. The APB access takes two edges from its setup and the beat one
+  // from its valid, so each side waits for its own start. The side that
+  // finishes first releases its bus, so that neither the beat nor the write
+  // is taken twice while the other side waits.
+  task automatic send_beat(input logic [S_TUSER_W-1:0] tuser, input logic tlast,
+                           input logic [S_TDATA_W-1:0] tdata);
+    int write_wait;
+    int beat_wait;
+    longint write_edge;
+    longint beat_edge;
+    logic error;
+    if (sync_release && sync_write) begin
+      check(1'b0, "a synchronized write cannot go with a released TLAST beat");
+      sync_write = 1'b0;
+    end
+    if (sync_release) begin
+      sync_release = 1'b0;
+      u_sink.hold_last = 1'b0;
+      u_source.send(tuser, tlast, tdata);
+      check(cb.m_tvalid && cb.m_tready && cb.m_tlast, $sformatf(
+            "cycle %0d: the held TLAST beat did not leave with the released beat", cb.cycle));
+      return;
+    end
+    if (!sync_write) begin
+      u_source.send(tuser, tlast, tdata);
+      return;
+    end
+    sync_write = 1'b0;
+    write_wait = sync_offset < -1 ? -sync_offset - 1 : 0;
+    beat_wait  = sync_offset > -1 ? sync_offset + 1 : 0;
+    fork
+      begin
+        if (write_wait > 0) begin
+          u_apb.release_bus();
+          repeat (write_wait) @(cb);
+        end
+        u_apb.write(sync_addr, sync_data, sync_strb, error);
+        write_edge = longint'(cb.cycle);
+        check(int'(error) == sync_error, $sformatf(
+              "cycle %0d: synchronized write %h %h gave PSLVERR %0d", cb.cycle, sync_addr,
+              sync_data, error));
+        if (sync_offset > 0) u_apb.release_bus();
+      end
+      begin
+        if (beat_wait > 0) begin
+          u_source.release_bus();
+          repeat (beat_wait) @(cb);
+        end
+        u_source.send(tuser, tlast, tdata);
+        beat_edge = longint'(cb.cycle);
+        if (sync_offset < 0) u_source.release_bus();
+      end
+    join
+    check(beat_edge - write_edge == longint'(sync_offset), $sformatf(
+          "cycle %0d: synchronized beat came %0d edges after its write, not %0d", cb.cycle,
+          beat_edge - write_edge, sync_offset));
+  endtask
+
   task automatic do_irq(input string line);
     int value;
     if (field_count(line) != 2 || $sscanf(line, "%*s %d", value) != 1) begin
@@ -412,7 +522,8 @@ module tb_top;
 
       // Idle the buses that this command does not use
       if (command != "BEAT") u_source.release_bus();
-      if (command != "APBW" && command != "APBR" && command != "POLL") u_apb.release_bus();
+      if (command != "APBW" && command != "APBR" && command != "POLL" && !(command == "BEAT" && sync_write))
+        u_apb.release_bus();
 
       case (command)
         "RESET": begin
@@ -434,7 +545,7 @@ module tb_top;
           end else begin
             void'($sscanf(tuser_text, "%h", tuser));
             void'($sscanf(tdata_text, "%h", tdata));
-            u_source.send(tuser, tlast_text == "1", tdata);
+            send_beat(tuser, tlast_text == "1", tdata);
           end
         end
         "IDLE": begin
@@ -458,6 +569,8 @@ module tb_top;
         end
         "LATCHECK": do_latcheck(line);
         "IRQ": do_irq(line);
+        "SYNCLAST": do_synclast(line);
+        "APBWSYNC": do_apbwsync(line);
         "END": begin
           if (field_count(line) != 1)
             check(1'b0, $sformatf("line %0d: cannot parse '%s'", line_number, line));
@@ -468,6 +581,7 @@ module tb_top;
     end
     $fclose(fd);
 
+    if (sync_write || sync_release) check(1'b0, $sformatf("%s ends before its synchronized beat", path));
     if (!ended) begin
       check(1'b0, $sformatf("%s has no END", path));
       return;

@@ -5,6 +5,8 @@ module tce_tb_sink
   import tce_tb_pkg::*;
 (
     input  logic i_clk,
+    input  logic i_tvalid,
+    input  logic i_tlast,
     output logic o_tready
 );
 
@@ -16,8 +18,11 @@ module tce_tb_sink
   logic [31:0] rng_state = 32'h8765_4321;
   /* verilator lint_on UNUSEDSIGNAL */
   int unsigned percent = 100;
+  logic ready_r = 1'b1;
 
-  initial o_tready = 1'b1;
+  // While set, a TLAST beat is held back whatever the random draw gives, so
+  // that the script can release it at the edge of its choice.
+  bit hold_last = 1'b0;
 
   task automatic set_seed(input int unsigned seed);
     rng_state = seed_state(seed, 32'h5eed_0002);
@@ -28,7 +33,9 @@ module tce_tb_sink
   endtask
 
   always @(cb) begin
-    o_tready <= (next_random(rng_state) % 100) < percent;
+    ready_r <= (next_random(rng_state) % 100) < percent;
   end
+
+  assign o_tready = ready_r && !(hold_last && i_tvalid && i_tlast);
 
 endmodule

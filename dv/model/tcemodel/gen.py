@@ -74,7 +74,7 @@ class Generator:
             raise CaseError("write %03x: case expects PSLVERR %d, model gives %d" % (addr, expect_err, err))
         self.emit("APBW %03x %08x %x %d" % (addr, data & 0xFFFFFFFF, strb, err))
 
-    def apb_read(self, addr):
+    def apb_read(self, addr, check_mask=0xFFFFFFFF):
         addr &= 0xFFC
         self.settle()
         if addr == 0x00C:
@@ -84,7 +84,7 @@ class Generator:
             self.emit("APBR 00c %08x ffffffff 0" % status)
             return
         data, err = self.block.read(addr)
-        mask = 0 if err else 0xFFFFFFFF
+        mask = 0 if err else check_mask
         uncertain = self.pending and self.sink > 0
         if addr in PACKET_COUNTERS and uncertain:
             raise CaseError("packet counter read while packets may still leave")
@@ -162,7 +162,7 @@ class Generator:
                        step.get("err"))
 
     def op_read(self, step):
-        self.apb_read(number(step["addr"]))
+        self.apb_read(number(step["addr"]), number(step.get("mask", 0xFFFFFFFF)))
 
     def op_read_all(self, step):
         for addr in sorted(set(REGISTER_NAMES.values()) - {0x00C}):
@@ -217,9 +217,27 @@ class Generator:
         self.comment(step["text"])
 
     def op_stray(self, step):
-        for _ in range(step.get("count", 1)):
+        sync = step.get("write_with")
+        for index in range(step.get("count", 1)):
             tdata = int(self.rng.integers(0, 1 << 62)) << 64 | int(self.rng.integers(0, 1 << 62))
-            self.beat(int(self.rng.integers(0, 1 << 17)) << 1, int(step.get("tlast", 0)), tdata)
+            tuser = int(self.rng.integers(0, 1 << 17)) << 1
+            if index > 0 or not sync:
+                self.beat(tuser, int(step.get("tlast", 0)), tdata)
+                continue
+
+            # The write completes `offset` edges before the beat. The model
+            # takes it first only when it completes at or before that edge;
+            # a later one is taken after the beat's events.
+            addr, data = number(sync["addr"]), number(sync["data"])
+            strb, offset = number(sync.get("strb", 15)), int(sync["offset"])
+            if offset >= 0:
+                err = self.block.write(addr, data, strb)
+            position = len(self.lines)
+            self.beat(tuser, int(step.get("tlast", 0)), tdata)
+            if offset < 0:
+                err = self.block.write(addr, data, strb)
+            self.lines.insert(position, "APBWSYNC %03x %08x %x %d %d" % (
+                addr, data & 0xFFFFFFFF, strb, err, offset))
 
     def op_config(self, step):
         writes = self.config_writes(step)
@@ -308,6 +326,26 @@ class Generator:
 
     def op_packet(self, step):
         block = self.block
+
+        # the start of packet meets the TLAST handshake of the oldest packet out
+        if step.get("at_release"):
+            if not self.pending or self.sink != 100:
+                raise CaseError("at_release needs a packet to leave and a sink that is always ready")
+            self.emit("SYNCLAST %d" % step.get("max_cycles", 200000))
+            self.received += 1
+            block.drain(1)
+            del self.pending[:1]
+
+        # an APB write that completes `offset` edges before the start of packet
+        sync = step.get("write_with_sop")
+        sync_line = None
+        if sync:
+            addr, data = number(sync["addr"]), number(sync["data"])
+            strb, offset = number(sync.get("strb", 15)), int(sync["offset"])
+            if offset >= 0:
+                err = block.write(addr, data, strb)
+            sync_line = "APBWSYNC %03x %08x %x %%d %d" % (addr, data & 0xFFFFFFFF, strb, offset)
+
         cfg = block_model.config_from_registers(block.active)
         if step.get("size_from_shadow"):
             cfg = block_model.config_from_registers(block.shadow)
@@ -344,7 +382,15 @@ class Generator:
         for index, beat in enumerate(beat_list):
             if latency and index == len(beat_list) - 1:
                 self.emit("LATSTART")
-            self.beat(*beat)
+            if index == 0 and sync_line:
+                # a write completing after the start of packet acts after it in the model
+                position = len(self.lines)
+                self.beat(*beat)
+                if offset < 0:
+                    err = block.write(addr, data, strb)
+                self.lines.insert(position, sync_line % err)
+            else:
+                self.beat(*beat)
             if index in gaps:
                 self.idle(*gaps[index])
             if index in during:
