@@ -216,6 +216,13 @@ class Generator:
     def op_comment(self, step):
         self.comment(step["text"])
 
+    def op_gap_claims(self, step):
+        """Single-beat packets that claim a bank and abort with TONE_GAP on TLAST."""
+        for _ in range(step["count"]):
+            event = self.beat(1 | 2 << 1, 1, 0)
+            if not event.endswith("TONE_GAP"):
+                raise CaseError("gap claim gave '%s'" % event)
+
     def op_stray(self, step):
         sync = step.get("write_with")
         for index in range(step.get("count", 1)):
