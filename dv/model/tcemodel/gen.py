@@ -327,8 +327,9 @@ class Generator:
                         spec.get("antennas")) for spec in step.get("interferers", [])]
         yi, yq, erase, _ = stim.receive(self.rng, cfg, response, step.get("snr_db", 25.0),
                                         step.get("backoff", 8.0), interferers, erase)
+        low, high = step.get("rail_values", [stim.RAIL_LOW, stim.RAIL_HIGH])
         for antenna in step.get("rail_antennas", []):
-            stim.rail_antenna(self.rng, yi, yq, antenna)
+            stim.rail_antenna(self.rng, yi, yq, antenna, low, high)
         return yi, yq, erase
 
     def op_packet(self, step):
@@ -371,7 +372,8 @@ class Generator:
             where = abort.get("at", "first")
             position = {"first": 0, "middle": len(beat_list) // 2, "last": len(beat_list) - 1,
                         "before_last": len(beat_list) - 2}.get(where, where)
-            beat_list, position = stim.tamper(beat_list, abort["cause"], int(position))
+            beat_list, position = stim.tamper(beat_list, abort["cause"], int(position),
+                                              int(abort.get("step", 2)))
             tail = abort.get("tail", "rest")
             if tail == "none":
                 beat_list = beat_list[:position + 1]

@@ -150,11 +150,11 @@ def railed(rng, cfg):
     return yi, yq, np.zeros(shape, dtype=bool)
 
 
-def rail_antenna(rng, yi, yq, antenna):
-    """Puts every sample of one antenna at a rail, with random signs."""
+def rail_antenna(rng, yi, yq, antenna, low=RAIL_LOW, high=RAIL_HIGH):
+    """Puts every sample of one antenna at `low` or `high`, with random signs."""
     shape = yi[:, antenna].shape
-    yi[:, antenna] = np.where(rng.random(shape) < 0.5, RAIL_LOW, RAIL_HIGH)
-    yq[:, antenna] = np.where(rng.random(shape) < 0.5, RAIL_LOW, RAIL_HIGH)
+    yi[:, antenna] = np.where(rng.random(shape) < 0.5, low, high)
+    yq[:, antenna] = np.where(rng.random(shape) < 0.5, low, high)
 
 
 def noise_only(rng, cfg, rms=64.0):
@@ -196,18 +196,19 @@ def beat_index(beat):
     return (beat[0] >> 1) & 0x1FF
 
 
-def tamper(beat_list, cause, position):
+def tamper(beat_list, cause, position, step=2):
     """Make one packet abort with `cause` at beat `position`.
 
-    Returns the new beat list and the index of the aborting beat.
+    The tone index moves by `step` for TONE_GAP and TONE_DUP. Returns the
+    new beat list and the index of the aborting beat.
     """
     out = [list(b) for b in beat_list]
     if cause == "TONE_GAP":
-        set_index(out[position], beat_index(out[position]) + 2)
+        set_index(out[position], beat_index(out[position]) + step)
     elif cause == "TONE_DUP":
         if position == 0:
             raise ValueError("the first beat cannot repeat an index")
-        set_index(out[position], beat_index(out[position]) - 2)
+        set_index(out[position], beat_index(out[position]) - step)
     elif cause == "EARLY_LAST":
         if position == len(out) - 1:
             raise ValueError("the last beat already carries TLAST")
