@@ -451,8 +451,12 @@ module tb_top;
         u_apb.write(sync_addr, sync_data, sync_strb, error);
         write_edge = longint'(cb.cycle);
         check(int'(error) == sync_error, $sformatf(
-              "cycle %0d: synchronized write %h %h gave PSLVERR %0d", cb.cycle, sync_addr,
-              sync_data, error));
+              "cycle %0d: synchronized write %h %h gave PSLVERR %0d",
+              cb.cycle,
+              sync_addr,
+              sync_data,
+              error
+              ));
         if (sync_offset > 0) u_apb.release_bus();
       end
       begin
@@ -466,8 +470,11 @@ module tb_top;
       end
     join
     check(beat_edge - write_edge == longint'(sync_offset), $sformatf(
-          "cycle %0d: synchronized beat came %0d edges after its write, not %0d", cb.cycle,
-          beat_edge - write_edge, sync_offset));
+          "cycle %0d: synchronized beat came %0d edges after its write, not %0d",
+          cb.cycle,
+          beat_edge - write_edge,
+          sync_offset
+          ));
   endtask
 
   task automatic do_irq(input string line);
@@ -581,7 +588,8 @@ module tb_top;
     end
     $fclose(fd);
 
-    if (sync_write || sync_release) check(1'b0, $sformatf("%s ends before its synchronized beat", path));
+    if (sync_write || sync_release)
+      check(1'b0, $sformatf("%s ends before its synchronized beat", path));
     if (!ended) begin
       check(1'b0, $sformatf("%s has no END", path));
       return;

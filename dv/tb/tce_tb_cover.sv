@@ -20,6 +20,8 @@ module tce_tb_cover
     input logic                         i_apb_pwrite,
     input logic        [APB_ADDR_W-1:0] i_apb_paddr,
     input logic                         i_apb_apply,
+    input logic                         i_apb_clear,
+    input logic                         i_apb_clear_stray,
     input logic                         o_apb_pready,
     input logic                         o_apb_pslverr,
     input logic                         o_irq,
@@ -55,17 +57,23 @@ module tce_tb_cover
   logic any_drain;
   logic any_busy;
   logic all_held;
+  logic none_free;
+  logic any_queued;
 
   always_comb begin
     any_ingest = 1'b0;
     any_drain  = 1'b0;
     any_busy   = 1'b0;
     all_held   = 1'b1;
+    none_free  = 1'b1;
+    any_queued = 1'b0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       any_ingest |= i_bank_state[bank] == BANK_INGEST;
       any_drain |= i_bank_state[bank] == BANK_DRAIN;
       any_busy |= i_bank_state[bank] != BANK_FREE;
       all_held &= i_bank_state[bank] == BANK_READY || i_bank_state[bank] == BANK_DRAIN;
+      none_free &= i_bank_state[bank] != BANK_FREE;
+      any_queued |= i_bank_state[bank] == BANK_QUEUED;
     end
   end
 
@@ -157,6 +165,12 @@ module tce_tb_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) in_start && out_last);
   c_banks_held :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) all_held);
+  c_start_at_release_no_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) in_start && out_last && none_free);
+  c_truncate_no_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) in_start && any_ingest && none_free);
+  c_queued :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) any_queued);
   c_out_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_m_axis_tvalid && !i_m_axis_tready);
   c_input_gap :
@@ -242,6 +256,21 @@ module tce_tb_cover
       apb_write && any_ingest && i_apb_paddr == 12'h008 && i_apb_apply);
   c_irq :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_irq);
+  c_apply_at_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      apb_write && i_apb_paddr == 12'h008 && i_apb_apply && in_start);
+  c_clear_at_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      apb_write && i_apb_paddr == 12'h008 && i_apb_clear && i_stray);
+  c_status_clear_at_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      apb_write && i_apb_paddr == 12'h030 && i_apb_clear_stray && i_stray);
+  c_status_read_ingest :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      apb_done && !i_apb_pwrite && i_apb_paddr == 12'h00C && any_ingest);
+  c_seq_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      header0 && o_m_axis_tdata[15:0] == 16'hFFFF);
 
   // Reset in traffic and the first cycles after it
   c_reset_busy :
@@ -258,27 +287,29 @@ endmodule
 bind tce_top tce_tb_cover #(
     .NUM_BANKS(NUM_BANKS)
 ) u_tb_cover (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_s_axis_tvalid(i_s_axis_tvalid),
-    .i_s_axis_start (i_s_axis_tuser[0]),
-    .i_s_axis_tlast (i_s_axis_tlast),
-    .o_s_axis_tready(o_s_axis_tready),
-    .o_m_axis_tvalid(o_m_axis_tvalid),
-    .o_m_axis_tdata (o_m_axis_tdata),
-    .o_m_axis_tuser (o_m_axis_tuser[3:0]),
-    .o_m_axis_tlast (o_m_axis_tlast),
-    .i_m_axis_tready(i_m_axis_tready),
-    .i_apb_psel     (i_apb_psel),
-    .i_apb_penable  (i_apb_penable),
-    .i_apb_pwrite   (i_apb_pwrite),
-    .i_apb_paddr    (i_apb_paddr),
-    .i_apb_apply    (i_apb_pwdata[0]),
-    .o_apb_pready   (o_apb_pready),
-    .o_apb_pslverr  (o_apb_pslverr),
-    .o_irq          (o_irq),
-    .i_bank_state   (bank_state),
-    .i_cause_valid  (cause_valid),
-    .i_cause        (cause),
-    .i_stray        (stray)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_s_axis_tvalid  (i_s_axis_tvalid),
+    .i_s_axis_start   (i_s_axis_tuser[0]),
+    .i_s_axis_tlast   (i_s_axis_tlast),
+    .o_s_axis_tready  (o_s_axis_tready),
+    .o_m_axis_tvalid  (o_m_axis_tvalid),
+    .o_m_axis_tdata   (o_m_axis_tdata),
+    .o_m_axis_tuser   (o_m_axis_tuser[3:0]),
+    .o_m_axis_tlast   (o_m_axis_tlast),
+    .i_m_axis_tready  (i_m_axis_tready),
+    .i_apb_psel       (i_apb_psel),
+    .i_apb_penable    (i_apb_penable),
+    .i_apb_pwrite     (i_apb_pwrite),
+    .i_apb_paddr      (i_apb_paddr),
+    .i_apb_apply      (i_apb_pwdata[0]),
+    .i_apb_clear      (i_apb_pwdata[1]),
+    .i_apb_clear_stray(i_apb_pwdata[4]),
+    .o_apb_pready     (o_apb_pready),
+    .o_apb_pslverr    (o_apb_pslverr),
+    .o_irq            (o_irq),
+    .i_bank_state     (bank_state),
+    .i_cause_valid    (cause_valid),
+    .i_cause          (cause),
+    .i_stray          (stray)
 );
