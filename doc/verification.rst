@@ -51,9 +51,24 @@ find no free bank while the sink runs gets a ``WAITOUT`` in front of it, and a
 drop with NO_BANK is only written with the sink stopped (``SINK 0``) and a
 ``POLL`` on ``STATUS`` that shows the banks held. Packet counters and the DONE
 and LOW_CONF bits are read only after the packets they count have left, and an
-idle gap must stay at least four cycles away from ``IDLE_LIMIT``. A reset with
-packets still inside the block marks them optional. It needs a stopped sink,
-or ``cuts_output`` on a reset that follows a ``LATCHECK`` of a long packet.
+idle gap must stay at least four cycles away from ``IDLE_LIMIT``, unless it
+is marked exact. The script counts such a gap to the cycle, so a case can put
+it one cycle below the limit or on it. A reset with packets still inside the
+block marks them optional. It needs a stopped sink, or ``cuts_output`` on a
+reset that follows a ``LATCHECK`` of a long packet.
+
+Two script commands tie an input beat to one edge. ``APBWSYNC`` starts an APB
+write so that it completes a given number of edges before the handshake of
+the next ``BEAT``, or after it for a negative number, and the testbench checks
+that the two landed that far apart. ``SYNCLAST`` makes the sink hold back the
+TLAST beat of the packet now leaving until the next ``BEAT`` is presented, so
+the TLAST handshake and that beat's handshake share one edge, and the
+testbench checks that they did. The generator takes the write before the beat
+when it completes on the beat's edge or earlier, and the release before the
+start of packet, because those are the outcomes the interface specification
+gives for those edges. A beat's events are only bounded (they show by the
+fourth edge after it), so where a write lands inside that window a case
+checks only the bits the specification decides, through ``mask``.
 
 A case that names several builds runs on each of them, so the generator
 models every listed build and stops with an error if their scripts or
@@ -115,9 +130,11 @@ The other keys belong to the generator.
      - writes CFG0 to CFG2 and the named registers and tables, then APPLY
        unless ``apply`` is false. ``slice`` keeps only part of the writes.
    * - ``write``, ``read``
-     - ``addr`` (number or register name), ``data``, ``strb``, ``err``
+     - ``addr`` (number or register name), ``data``, ``strb``, ``err``,
+       ``mask``
      - one access, the expected result taken from the model. ``err`` is
-       what the case expects and is checked against the model.
+       what the case expects and is checked against the model. A read
+       compares only the bits set in ``mask``.
    * - ``read_all``
      - none
      - reads every register and table word
@@ -129,9 +146,11 @@ The other keys belong to the generator.
        ``offset``, ``extra`` as [delay, amplitude] pairs), ``snr_db``,
        ``backoff``, ``rms``, ``interferers`` (``tones``, ``level_db``,
        ``signs``, ``antennas``), ``erase`` (``antenna``, ``symbols``,
-       ``tones`` or ``fraction``), ``abort`` (``cause``, ``at``, ``tail``),
-       ``cut``, ``gaps``, ``during``, ``latency``, ``excise_every_pass``,
-       ``excise_last_pass``, ``label``
+       ``tones`` or ``fraction``), ``rail_antennas``, ``rail_values``,
+       ``abort`` (``cause``, ``at``, ``tail``, ``step``), ``cut``, ``gaps``
+       (``after``, ``cycles``, ``exact``), ``during``, ``latency``,
+       ``at_release``, ``write_with_sop`` (``addr``, ``data``, ``strb``,
+       ``offset``), ``excise_every_pass``, ``excise_last_pass``, ``label``
      - one packet with the active configuration. ``abort`` tampers with beat
        ``at`` (``first``, ``middle``, ``before_last``, ``last`` or a number)
        and keeps the ``rest``, ``none`` or a number of the beats after it.
@@ -143,14 +162,26 @@ The other keys belong to the generator.
        antenna). ``excise_every_pass`` makes generation fail unless every
        link of the packet excises a tone in every iteration after the first.
        ``excise_last_pass`` (a string of 0 and 1, link 0 first) relaxes the
-       last iteration to exactly the links marked 1.
+       last iteration to exactly the links marked 1. ``rail_antennas`` puts
+       every sample of those antennas at the two ``rail_values`` (the rails
+       unless given). A tone gap or duplicate moves the index by ``step``
+       (2 unless given). ``at_release`` sends the start of packet on the
+       edge of the oldest output packet's TLAST handshake, and
+       ``write_with_sop`` completes a write ``offset`` edges before the
+       start of packet.
    * - ``random_packets``
      - ``count``, ``n_log``
      - configurations, tone maps and training drawn from the seed, one
        packet each
    * - ``stray``
-     - ``count``, ``tlast``
-     - beats without a start of packet
+     - ``count``, ``tlast``, ``write_with`` (``addr``, ``data``, ``strb``,
+       ``offset``)
+     - beats without a start of packet. ``write_with`` completes a write
+       ``offset`` edges before the first of them.
+   * - ``gap_claims``
+     - ``count``
+     - single-beat packets with tone index 2 and TLAST, each of which
+       claims a bank and aborts with TONE_GAP
    * - ``idle``, ``sink``, ``waitout``
      - ``cycles``, ``percent``, ``leave`` and ``max_cycles``
      - the script commands of the same name. ``waitout`` waits for all but
@@ -158,9 +189,97 @@ The other keys belong to the generator.
    * - ``poll_busy``, ``poll_free``
      - ``banks``, ``max_cycles``
      - polls STATUS until the banks are READY or DRAIN, or all FREE
+   * - ``poll``
+     - ``addr`` (STATUS unless given), ``value``, ``mask``, ``max_cycles``
+     - polls a register until the bits in ``mask`` equal ``value``
    * - ``irq``
      - none
      - checks ``o_irq``
+
+Test cases
+----------
+
+Every case names its builds and describes itself in its ``description`` key.
+The table groups them by the part of the interface specification they
+exercise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Cases
+     - Rules checked
+   * - Sizes and formats
+     - ``basic_4x4_n64``, ``size_n128_cp8``, ``size_n256``, ``size_n512``,
+       ``antennas_iterations``, ``streams_nsym3``, ``tone_map_edges``
+     - every N, prefix, antenna, stream, symbol and iteration count, the
+       despreading of every cover, maps with no, one or few used tones
+   * - Algorithm corners
+     - ``noise_only``, ``long_channel``, ``corner_precursor_wrap``,
+       ``corner_all_saturated``, ``saturation_threshold``,
+       ``erased_antenna``, ``interferers``, ``interferers_no_excision``,
+       ``excise_every_tone``, ``floor_sweep``, ``scale_floor_lmin``,
+       ``register_extremes``, ``ignored_inputs``
+     - the tap decision and its flags, the precursor window, saturation
+       only at -2048 and 2047, erasure and excision down to NO_TONES, the
+       excision floor, output scaling, PRECURSOR and LMIN at 128, OUT_SCALE
+       31, all-zero input, and map bits, training bits, saturated samples
+       and erase flags that must be ignored
+   * - Input checks
+     - ``abort_tone_gap``, ``abort_tone_dup``, ``abort_early_last``,
+       ``abort_missing_last``, ``abort_truncated_sop``,
+       ``abort_truncated_idle``, ``idle_limit_exact``, ``abort_streams``,
+       ``tone_index_odd``, ``last_cause_sequence``,
+       ``corner_abort_while_draining``, ``abort_symbols_while_draining``,
+       ``seq_wrap``
+     - every cause, its counter, LAST_CAUSE after each one and the ABORT
+       bit, discarding up to TLAST, recovery on the next beat, IDLE_LIMIT
+       one cycle below and on its value, odd tone indices, aborts between
+       symbols while the other bank drains, the sequence number at every
+       claim and its wrap
+   * - Banks and drops
+     - ``drop_no_bank``, ``drop_one_bank``, ``release_start``,
+       ``truncate_no_free_bank``, ``truncate_one_bank``,
+       ``release_claim_one_bank``, ``release_claim_bank_order``,
+       ``bank_status``, ``bank_status_one_bank``, ``queued_behind_process``
+     - NO_BANK and the DROP bit, a truncating start of packet that claims
+       the bank it frees, a start of packet on the edge of the TLAST
+       handshake that frees a bank, the lowest-numbered FREE bank, STATUS
+       codes, STREAMS before the bank check, processing in arrival order
+   * - Registers and interrupts
+     - ``registers_reset_values``, ``registers_pslverr``,
+       ``registers_failed_writes``, ``registers_w1c_counters``,
+       ``strobes_w1s_w1c``, ``clear_meets_event``
+     - reset values, PSLVERR and that a failed write changes nothing,
+       reserved bits, byte strobes, W1S and W1C, the enables and
+       ``o_irq``, CLEAR_COUNTERS, a clear on the edge of an event
+   * - Shadowing
+     - ``writes_during_packet``, ``corner_tone_map_change``,
+       ``apply_during_packet_all``, ``apply_at_start_of_packet``
+     - writes and applies during a packet, tone maps changed between
+       back-to-back packets at 64, 128 and 512 tones, an APPLY on the edge
+       of a start of packet and one or two edges away
+   * - Reset
+     - ``reset_alone``, ``reset_mid_traffic``,
+       ``reset_mid_traffic_registers``
+     - one- to eight-cycle resets alone and in every bank state, each
+       followed in the first cycle by an APB access or a start of packet,
+       and every register back at its reset value
+   * - Random traffic
+     - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``
+     - random formats, maps and training, with and without sink stalls
+   * - Latency
+     - ``latency_n64``, ``latency_n512``, ``latency_excision``,
+       ``latency_worst_n64``, ``latency_worst_n512``,
+       ``latency_worst_no_excision``
+     - the latency figures of the requirements
+
+The clear on the edge of an event is checked only where the interface
+specification decides it. A stray beat at edge t shows by edge t + 4, so a
+clear that completes at or before t must leave the event's mark, a
+CLEAR_COUNTERS from t + 4 on must leave zero and a status clear from t + 5
+on must leave the bit clear. In between, the result depends on the edge at
+which the block records the event, which the specification does not fix.
 
 Running
 -------
@@ -384,8 +503,9 @@ only. They watch the ports, the bank states and the abort causes.
    * - Packet flow
      - an abort while a bank drains, a start of packet right after an
        abort, back-to-back packets, a start of packet at the TLAST handshake
-       that frees a bank, both banks held by the output, an output stall, a
-       gap between input beats
+       that frees a bank, the same with no other bank FREE, a truncating
+       start of packet with no bank FREE, both banks held by the output, a
+       QUEUED bank, an output stall, a gap between input beats
    * - Output packets
      - each N, both CP lengths, each Nrx, Nss, Nsym and Niter, a non-zero
        ``PRECURSOR``, ``LMIN`` above 1, saturated and erased samples, a map
@@ -394,7 +514,9 @@ only. They watch the ports, the bank states and the abort causes.
      - NOISE_ONLY, LONG, EXCESS, NO_TONES and an excised tone
    * - Registers
      - PSLVERR on a read and on a write, a write and an apply during a
-       packet, ``o_irq``
+       packet, an APPLY on the edge of a start of packet, CLEAR_COUNTERS and
+       a STRAY clear in the cycle of a stray event, a STATUS read during
+       ingest, a header with sequence number 0xFFFF, ``o_irq``
    * - Reset
      - a reset with a bank busy and with a bank draining, a beat and an APB
        access completing at the second edge after reset

@@ -208,3 +208,18 @@ feature or check not yet built.
   checked by assertions in simulation, not by a formal proof.
 - `make mutants` takes about 30 minutes at two jobs on a loaded machine, most
   of CI's half-hour aim.
+- No test checks that the 32-bit counters saturate at 2^32 - 1, or that
+  CLEAR_COUNTERS and an event on one edge leave zero at that value. Reaching
+  it takes 2^32 events at the ports, and the testbench has no way to preload
+  a counter.
+- A clear that meets an event is checked only where the specification
+  decides the result (`clear_meets_event`). The specification says that an
+  input beat's events show by the fourth edge after it, not on which edge
+  they are recorded, so a clear inside that window can go either way.
+- No test resets the block while an APB access is in its setup or access
+  phase, because the APB master runs one access at a time between script
+  commands.
+- Reads of the packet counters, DONE and LOW_CONF that follow a `waitout`
+  can start before the fourth edge after the TLAST handshake, which is
+  earlier than the specification promises. They pass because the block
+  shows these events sooner.
