@@ -213,7 +213,8 @@ exercise.
      - ``basic_4x4_n64``, ``size_n128_cp8``, ``size_n256``, ``size_n512``,
        ``antennas_iterations``, ``streams_nsym3``, ``tone_map_edges``
      - every N, prefix, antenna, stream, symbol and iteration count, the
-       despreading of every cover, maps with no, one or few used tones
+       Hadamard cover and the Nsym = 3 inverse, maps with no, one or few
+       used tones
    * - Algorithm corners
      - ``noise_only``, ``long_channel``, ``corner_precursor_wrap``,
        ``corner_all_saturated``, ``saturation_threshold``,
