@@ -211,10 +211,11 @@ exercise.
      - Rules checked
    * - Sizes and formats
      - ``basic_4x4_n64``, ``size_n128_cp8``, ``size_n256``, ``size_n512``,
-       ``antennas_iterations``, ``streams_nsym3``, ``tone_map_edges``
+       ``antennas_iterations``, ``streams_nsym3``, ``tone_map_edges``,
+       ``tone_map_full_and_last``
      - every N, prefix, antenna, stream, symbol and iteration count, the
        Hadamard cover and the Nsym = 3 inverse, maps with no, one or few
-       used tones
+       used tones, all 512 tones used and tone 511 alone
    * - Algorithm corners
      - ``noise_only``, ``long_channel``, ``corner_precursor_wrap``,
        ``corner_all_saturated``, ``saturation_threshold``,
