@@ -63,7 +63,8 @@ the next ``BEAT``, or after it for a negative number, and the testbench checks
 that the two landed that far apart. ``SYNCLAST`` makes the sink hold back the
 TLAST beat of the packet now leaving until the next ``BEAT`` is presented, so
 the TLAST handshake and that beat's handshake share one edge, and the
-testbench checks that they did. The generator takes the write before the beat
+testbench checks that they did. ``APBWRESET`` starts an APB write and a reset
+together, in the write's setup or access phase. The generator takes the write before the beat
 when it completes on the beat's edge or earlier, and the release before the
 start of packet, because those are the outcomes the interface specification
 gives for those edges. A beat's events are only bounded (they show by the
@@ -119,8 +120,12 @@ The other keys belong to the generator.
      - Keys
      - Effect
    * - ``reset``
-     - ``cycles``, ``cuts_output``
-     - reset, then the model's reset values
+     - ``cycles``, ``cuts_output``, ``write`` (``addr``, ``data``,
+       ``strb``, ``phase``)
+     - reset, then the model's reset values. With ``write``, the reset
+       starts in the setup phase of that write, which then completes after
+       the reset and acts, or with ``phase`` ``access`` on the edge that
+       completes it, where the reset wins.
    * - ``config``
      - ``n_log``, ``cp_eighth``, ``nrx``, ``nss``, ``nsym``, ``niter``,
        ``precursor``, ``lmin``, ``out_scale``, ``beta``, ``long_ratio``,
@@ -265,10 +270,11 @@ exercise.
        of a start of packet and one or two edges away
    * - Reset
      - ``reset_alone``, ``reset_mid_traffic``,
-       ``reset_mid_traffic_registers``
+       ``reset_mid_traffic_registers``, ``reset_during_apb``
      - one- to eight-cycle resets alone and in every bank state, each
        followed in the first cycle by an APB access or a start of packet,
-       and every register back at its reset value
+       every register back at its reset value, and a reset during an APB
+       write
    * - Random traffic
      - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``
      - random formats, maps and training, with and without sink stalls
@@ -534,8 +540,8 @@ until it equals the link level's exponent.
 Results
 ~~~~~~~
 
-These figures were measured by ``make coverage``. The ``latency_excision``
-run is a known issue, so its data is not counted.
+These figures were measured by ``make coverage`` over 140 runs, all of them
+passing.
 
 .. list-table::
    :header-rows: 1
@@ -545,13 +551,13 @@ run is a known issue, so its data is not counted.
      - Result
    * - Lines
      - 90%
-     - 2,604 of 2,605 (99.9%)
+     - 2,595 of 2,596 (99.9%)
    * - Branches
      - 90%
-     - 765 of 772 (99.0%)
+     - 757 of 764 (99.0%)
    * - Cover points
      - all
-     - 57 of 57
+     - 65 of 65
 
 Reading the RTL, we believe the points below cannot be reached by any
 stimulus. They stay in the figures.

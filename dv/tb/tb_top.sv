@@ -477,6 +477,40 @@ module tb_top;
           ));
   endtask
 
+  // An APB write with a reset that starts in its setup phase, so that the
+  // access waits for PREADY through the reset, or in its access phase, so
+  // that the reset meets the edge that completes it. In the second case the
+  // bus stays in its access phase through the reset, and the next command
+  // ends that phase before PREADY can rise again. Releasing the bus here as
+  // well would put two nonblocking writes from different tasks into one
+  // time step, whose order Verilator does not keep.
+  task automatic do_apbwreset(input string line);
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] data;
+    logic [3:0] strb;
+    int expected_error;
+    int cycles;
+    string phase;
+    logic error;
+    if (field_count(
+            line
+        ) != 7 || $sscanf(
+            line, "%*s %h %h %h %d %s %d", addr, data, strb, expected_error, phase, cycles
+        ) != 6 || (phase != "setup" && phase != "access") || cycles < 1) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    fork
+      u_apb.write(addr, data, strb, error);
+      begin
+        if (phase == "access") @(cb);
+        do_reset(cycles);
+      end
+    join
+    check(int'(error) == expected_error, $sformatf(
+          "cycle %0d: %s gave PSLVERR %0d", cb.cycle, line, error));
+  endtask
+
   task automatic do_irq(input string line);
     int value;
     if (field_count(line) != 2 || $sscanf(line, "%*s %d", value) != 1) begin
@@ -529,7 +563,8 @@ module tb_top;
 
       // Idle the buses that this command does not use
       if (command != "BEAT") u_source.release_bus();
-      if (command != "APBW" && command != "APBR" && command != "POLL" && !(command == "BEAT" && sync_write))
+      if (command != "APBW" && command != "APBR" && command != "POLL" && command != "APBWRESET" &&
+          !(command == "BEAT" && sync_write))
         u_apb.release_bus();
 
       case (command)
@@ -577,6 +612,7 @@ module tb_top;
         "LATCHECK": do_latcheck(line);
         "IRQ": do_irq(line);
         "SYNCLAST": do_synclast(line);
+        "APBWRESET": do_apbwreset(line);
         "APBWSYNC": do_apbwsync(line);
         "END": begin
           if (field_count(line) != 1)

@@ -154,8 +154,24 @@ class Generator:
         for entry in self.pending:
             entry["required"] = False
         self.pending = []
-        self.block.reset()
-        self.emit("RESET %d" % step.get("cycles", 4))
+        write = step.get("write")
+        if not write:
+            self.block.reset()
+            self.emit("RESET %d" % step.get("cycles", 4))
+            return
+
+        # A write whose setup phase meets the reset completes after it and
+        # acts. One whose access phase ends on the first reset edge is lost.
+        addr, data = number(write["addr"]), number(write["data"])
+        strb, phase = number(write.get("strb", 15)), write["phase"]
+        if phase == "setup":
+            self.block.reset()
+            err = self.block.write(addr, data, strb)
+        else:
+            err = self.block.write(addr, data, strb)
+            self.block.reset()
+        self.emit("APBWRESET %03x %08x %x %d %s %d" % (addr, data & 0xFFFFFFFF, strb, err, phase,
+                                                      step.get("cycles", 4)))
 
     def op_write(self, step):
         self.apb_write(number(step["addr"]), number(step["data"]), number(step.get("strb", 15)),
