@@ -235,7 +235,8 @@ exercise.
    * - Input checks
      - ``abort_tone_gap``, ``abort_tone_dup``, ``abort_early_last``,
        ``abort_missing_last``, ``abort_truncated_sop``,
-       ``abort_truncated_idle``, ``idle_limit_exact``, ``abort_streams``,
+       ``abort_truncated_idle``, ``idle_limit_exact``,
+       ``idle_while_discarding``, ``abort_streams``,
        ``cover_unused_parts``,
        ``tone_index_odd``, ``last_cause_sequence``, ``cause_pileup``,
        ``corner_abort_while_draining``, ``abort_symbols_while_draining``,
@@ -243,7 +244,8 @@ exercise.
      - every cause, its counter, LAST_CAUSE after each one and the ABORT
        bit, a cover check confined to the used rows and columns, two causes on one beat followed by a third on the next,
        discarding up to TLAST, recovery on the next beat, IDLE_LIMIT one
-       cycle below and on its value up to 65,535, odd tone indices, aborts between
+       cycle below and on its value up to 65,535 and never outside a
+       packet, odd tone indices, aborts between
        symbols while the other bank drains, the sequence number at every
        claim and its wrap
    * - Banks and drops
