@@ -369,6 +369,8 @@ class Generator:
             if offset >= 0:
                 err = block.write(addr, data, strb)
             sync_line = "APBWSYNC %03x %08x %x %%d %d" % (addr, data & 0xFFFFFFFF, strb, offset)
+            if block.in_packet is not None:
+                self._apb_inside_packet()
 
         cfg = block_model.config_from_registers(block.active)
         if step.get("size_from_shadow"):
@@ -413,6 +415,8 @@ class Generator:
                 self.beat(*beat)
                 if offset < 0:
                     err = block.write(addr, data, strb)
+                    if block.in_packet is not None:
+                        self._apb_inside_packet()
                 self.lines.insert(position, sync_line % err)
             else:
                 self.beat(*beat)
