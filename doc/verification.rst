@@ -542,7 +542,7 @@ until it equals the link level's exponent.
 Results
 ~~~~~~~
 
-These figures were measured by ``make coverage`` over 140 runs, all of them
+These figures were measured by ``make coverage`` over 148 runs, all of them
 passing.
 
 .. list-table::
@@ -556,13 +556,17 @@ passing.
      - 2,595 of 2,596 (99.9%)
    * - Branches
      - 90%
-     - 757 of 764 (99.0%)
+     - 758 of 764 (99.2%)
    * - Cover points
      - all
      - 65 of 65
 
 Reading the RTL, we believe the points below cannot be reached by any
-stimulus. They stay in the figures.
+stimulus. They stay in the figures. The run above left 7 points unreached,
+one fewer than this list. One of the two ``tce_mem_banks`` points was reached
+by a case added with ``reset_during_apb``, ``tone_map_full_and_last`` and
+``idle_while_discarding``, and it has not yet been worked out which one. The
+both-banks-QUEUED state did not occur in those cases on the two-bank builds.
 
 .. list-table::
    :header-rows: 1

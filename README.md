@@ -132,7 +132,7 @@ requirements' own figures.
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement | `make synth` |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed | `make netlist` (reset check) |
-| Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.0% of branches, 65 of 65 cover points | `make coverage` |
+| Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.2% of branches, 65 of 65 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants`, `make equiv` |
 
 The latency is counted from the input TLAST handshake to the first cycle in
