@@ -515,6 +515,33 @@ module tce_csr
 
   a_counter_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_counters |=> counter_r == '0);
+
+  // Counter step, with the sum kept apart from sat_add
+  logic [NUM_COUNTERS-1:0][31:0] counter_expect;
+  logic [NUM_COUNTERS-1:0] counter_full;
+
+  always_comb begin
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      logic [32:0] sum;
+      sum = 33'(counter_r[c]) + 33'(count_amount[c]);
+      counter_full[c] = counter_r[c] == '1;
+      if (!count_event[c]) begin
+        counter_expect[c] = counter_r[c];
+      end else if (sum > 33'(32'hFFFF_FFFF)) begin
+        counter_expect[c] = 32'hFFFF_FFFF;
+      end else begin
+        counter_expect[c] = sum[31:0];
+      end
+    end
+  end
+
+  a_counter_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !clear_counters |=> counter_r == $past(counter_expect));
+
+  a_counter_stays_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !clear_counters |=> ($past(counter_full) & ~counter_full) == '0);
 `endif
 
 endmodule
