@@ -27,6 +27,7 @@ for _i, _name in enumerate(block_model.COUNTER_NAMES):
 PACKET_COUNTERS = range(0x060, 0x078, 4)
 IDLE_GUARD = 4
 SETTLE_CYCLES = 4
+STRAY_EVENT_EDGES = 1
 
 
 class CaseError(Exception):
@@ -248,16 +249,20 @@ class Generator:
                 self.beat(tuser, int(step.get("tlast", 0)), tdata)
                 continue
 
-            # The write completes `offset` edges before the beat. The model
-            # takes it first only when it completes at or before that edge;
-            # a later one is taken after the beat's events.
+            # The write completes `offset` edges before the beat, and a stray
+            # beat's events are recorded one edge after it. A write on that
+            # edge meets them: CLEAR_COUNTERS wins, and a status bit stays
+            # set, so the model takes a CTRL write after the beat and any
+            # other write before it.
             addr, data = number(sync["addr"]), number(sync["data"])
             strb, offset = number(sync.get("strb", 15)), int(sync["offset"])
-            if offset >= 0:
+            first = offset > -STRAY_EVENT_EDGES or (offset == -STRAY_EVENT_EDGES
+                                                   and addr != REGISTER_NAMES["CTRL"])
+            if first:
                 err = self.block.write(addr, data, strb)
             position = len(self.lines)
             self.beat(tuser, int(step.get("tlast", 0)), tdata)
-            if offset < 0:
+            if not first:
                 err = self.block.write(addr, data, strb)
             self.lines.insert(position, "APBWSYNC %03x %08x %x %d %d" % (
                 addr, data & 0xFFFFFFFF, strb, err, offset))
