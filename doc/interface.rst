@@ -143,6 +143,22 @@ The first rising edge at which ``i_rst_n`` is sampled high raises
 therefore complete at the second rising edge after reset is released, and is
 handled normally.
 
+An APB access that meets the reset is handled by the rules below.
+
+* ``o_apb_pready`` is still high in the cycle before the first edge at which
+  ``i_rst_n`` is sampled low, so an access phase that ends at that edge
+  completes on the bus. Reset wins at that edge, so a write changes nothing.
+  A read returns the data taken in its setup phase.
+* An access in its setup or access phase after that edge waits, because
+  ``o_apb_pready`` stays low up to the first edge at which ``i_rst_n`` is
+  sampled high. The block takes the access at that edge, as if its setup
+  phase ended there, and the access completes at the next edge and acts
+  normally.
+
+For example, a write whose setup phase ends at the first reset edge, and
+whose master holds the access phase through the reset as APB requires,
+completes at the second edge after reset is released and its value is kept.
+
 Tone input
 ----------
 
@@ -198,6 +214,11 @@ after that it is the previous beat's expected index plus 2.
 4. TLAST on any beat but the last beat of the last symbol aborts with
    EARLY_LAST.
 5. The last beat of the last symbol without TLAST aborts with MISSING_LAST.
+
+The tone index is compared with the expected index alone. A beat that
+repeats the last beat of a symbol (tone N - 2 where tone 0 of the next symbol
+is expected) therefore aborts with TONE_GAP, and a beat with tone 0 where a
+higher index is expected aborts with TONE_DUP.
 
 Inside a packet, when ``IDLE_LIMIT`` is not zero and that many consecutive
 cycles pass with no beat, the packet is aborted with TRUNCATED at the cycle
@@ -293,13 +314,16 @@ tone map has no used tone.
    * - 47:40
      - ``LMIN``
    * - 63:48
-     - saturated samples, saturating at 65,535
+     - saturated samples
    * - 79:64
-     - erased samples, saturating at 65,535
+     - erased samples
    * - 89:80
      - used tones in the tone map
    * - all others
      - 0
+
+The saturated and erased samples are counted over at most Nrx * Nsym * N =
+8,192 samples, so both counts fit their fields and never saturate.
 
 Header beat 1 holds the noise variance of antenna a in bits ``32*a +: 32``, as
 an unsigned floating value (mantissa in bits 15:0, signed exponent in bits
@@ -338,11 +362,22 @@ PROCESS, READY or DRAIN. A start of packet claims the lowest-numbered FREE
 bank (INGEST). When the last beat has been absorbed the bank is QUEUED. Banks
 are processed one at a time in arrival order (PROCESS) and then wait for the
 output (READY). The output sends READY banks in arrival order (DRAIN), and the
-TLAST handshake returns the bank to FREE. A start of packet accepted at the
-same rising edge as that TLAST handshake can claim the bank being released.
-The detector's back-pressure never stops ingest or processing. A bank that
-cannot drain stays READY, and a packet that then finds no FREE bank is dropped
-with NO_BANK.
+TLAST handshake returns the bank to FREE.
+
+A start of packet accepted at rising edge s finds a bank FREE when the TLAST
+handshake of its packet came at or before edge s, or when its packet was
+aborted on an earlier beat. Such a bank takes part in the lowest-number rule
+like any other FREE bank. For example, when bank 0's TLAST handshake and a
+start of packet come at the same edge while bank 1 is FREE, the new packet
+claims bank 0.
+
+The output takes the oldest READY bank into DRAIN at the edge after the bank
+became READY, or at the edge after the TLAST handshake of the packet before
+it when that comes later. It does so whether or not the detector is ready,
+so a bank whose packet waits on a stalled detector reads DRAIN in
+``STATUS``, and a bank behind it reads READY. The detector's back-pressure
+never stops ingest or processing. A packet that finds no FREE bank while
+banks wait for the output is dropped with NO_BANK.
 
 Processing never aborts, so every packet that is not aborted during ingest
 leaves the output complete, and nothing is sent of an aborted or dropped
@@ -352,8 +387,12 @@ Registers
 ---------
 
 Addresses are byte addresses of 32-bit registers. Reserved bits read as zero
-and ignore writes. A write honours ``i_apb_pstrb`` byte by byte, and the
-checks below apply to the merged value. The access types are RW
+and ignore writes. A write honours ``i_apb_pstrb`` byte by byte. For an RW
+register the merged value takes the strobed bytes of ``i_apb_pwdata`` and
+keeps the other bytes, and the checks below apply to it. For a W1S or W1C
+register an unstrobed byte counts as zero, so a write acts only through its
+strobed bytes. Every field of ``CTRL`` and ``IRQ_STATUS`` is in byte 0, so a
+write to them with ``i_apb_pstrb[0]`` low does nothing. The access types are RW
 (read-write), RO (read-only), W1S (write one to act, reads zero) and W1C
 (write one to clear).
 
@@ -467,6 +506,7 @@ DRAIN 5. Bank 1 reads as FREE in the ``NUM_BANKS`` = 1 build.
 
 Counters are 32 bits, saturate at 2^32 - 1 and clear when ``CLEAR_COUNTERS``
 is written. A clear and an event at the same edge leave the counter at zero.
+The edge at which each event is recorded is given in "Event timing" below.
 
 .. list-table::
    :header-rows: 1
@@ -520,14 +560,54 @@ is written. A clear and an event at the same edge leave the counter at zero.
 The packet counters from ``CNT_SAT`` on are updated at the TLAST handshake of
 the output packet. The cause counters are updated at the abort or drop.
 
-A read returns the values the registers hold at the start of its access
-phase. An input beat accepted at rising edge t, or an output handshake at
-edge t, shows in the counters, ``LAST_CAUSE``, ``SEQ``, ``IRQ_STATUS`` and
-``o_irq`` from edge t + 4 on, so a read whose setup phase starts four cycles
-after the edge sees it.
-
 Cause codes are STREAMS 1, TONE_GAP 2, TONE_DUP 3, EARLY_LAST 4, MISSING_LAST
 5, TRUNCATED 6 and NO_BANK 7.
+
+Event timing
+~~~~~~~~~~~~
+
+An APB write acts at the rising edge that completes it. A read returns the
+values left by the edge at which its setup phase begins, which is the edge
+before the one that samples ``i_apb_psel`` high with ``i_apb_penable`` low.
+It sees every event recorded at or before that edge and none recorded later.
+``o_irq`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE`` in the same cycle.
+
+Events are recorded at fixed edges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Recorded at edge
+     - Registers changed
+   * - stray beat accepted at edge t
+     - t + 1
+     - ``CNT_STRAY``, STRAY
+   * - abort or drop found on a beat accepted at edge t
+     - t + 1, or t + 2 when edge t + 1 records an earlier cause
+     - the cause's counter, ``LAST_CAUSE``, ABORT or DROP
+   * - ``IDLE_LIMIT`` abort, where the packet's last beat was accepted at edge t
+     - t + ``IDLE_LIMIT`` + 1
+     - ``CNT_TRUNCATED``, ``LAST_CAUSE``, ABORT
+   * - bank claim by a start of packet accepted at edge t
+     - t + 1
+     - ``SEQ``, bank state INGEST in ``STATUS``
+   * - TLAST handshake of an output packet at edge t
+     - t
+     - the packet counters, DONE, LOW_CONF, bank state FREE in ``STATUS``
+
+Causes are recorded one per edge, in the order in which they arise. Only a
+start of packet that truncates a packet and then fails its own check gives
+two causes on one beat, so TRUNCATED is recorded at t + 1 and the second
+cause at t + 2. A cause of the next beat then moves to the edge after that,
+and so on while every beat gives a cause.
+
+For example, take a stray beat accepted at edge t. A ``CLEAR_COUNTERS`` write
+that completes at edge t or earlier leaves ``CNT_STRAY`` at one, one that
+completes at t + 1 meets the event and leaves zero, and a later one leaves
+zero as well. A write of one to the STRAY bit that completes at t or earlier
+leaves the bit set, one at t + 1 meets the event and leaves it set, and one
+at t + 2 or later clears it.
 
 Errors on APB
 ~~~~~~~~~~~~~
