@@ -751,7 +751,7 @@ Block exponents
 
 Work data are 16-bit mantissas with one exponent per block, and the value of a
 sample is mantissa * 2^exponent in units of rotated input samples. Let A(r) be
-the largest of |I| and |Q| over every rotated sample of antenna r in every
+the largest of ``|I|`` and ``|Q|`` over every rotated sample of antenna r in every
 symbol and tone of the packet. The LS exponent of the antenna's links is
 ``e_LS = bitlen(A(r)) - 14``. The LS mantissa of a known tone at exponent e is
 ``m_LS = sat16(rnd(V, 16 + e))``. A mantissa m at exponent e_W is carried to
@@ -919,7 +919,7 @@ Tap statistics and decision
 
 The inverse transform gives taps h[t] at exponent e_h. The tap power is
 ``p[t] = h.I^2 + h.Q^2`` of the mantissas. The noise region is Omega = [CP, N
-- P) with |Omega| = N - P - CP taps.
+- P) with ``|Omega|`` = N - P - CP taps.
 
 * Emax is the largest p over Omega, Snoise the sum of p over Omega and Sin the
   sum of p over the other taps.
@@ -928,7 +928,7 @@ The inverse transform gives taps h[t] at exponent e_h. The tap power is
 
 The decision takes the first rule that applies:
 
-1. ``LONG_RATIO`` is not zero and Emax * |Omega| > ``LONG_RATIO`` * Snoise:
+1. ``LONG_RATIO`` is not zero and ``Emax * |Omega| > LONG_RATIO * Snoise``:
    L = CP, flag LONG.
 2. No hit: L = Lmin, flag NOISE_ONLY.
 3. The hit is CP: L = CP, flag LONG.
@@ -943,7 +943,7 @@ Noise of a link
 ~~~~~~~~~~~~~~~
 
 Each inverse transform also gives the link's noise per tone, sigma2 =
-Snoise / |Omega| * N^2 / K in units of input samples squared, as an unsigned
+``Snoise / |Omega| * N^2 / K`` in units of input samples squared, as an unsigned
 floating value:
 
 * If Snoise = 0, sigma2 is zero.
