@@ -27,7 +27,11 @@ for _i, _name in enumerate(block_model.COUNTER_NAMES):
 PACKET_COUNTERS = range(0x060, 0x078, 4)
 IDLE_GUARD = 4
 SETTLE_CYCLES = 4
-STRAY_EVENT_EDGES = 1
+CTRL = 0x008
+IRQ_STATUS = 0x030
+CLEAR_COUNTERS = 2
+STRAY_COUNTER = block_model.COUNTER_NAMES.index("STRAY")
+CAUSE_NAMES = block_model.COUNTER_NAMES[:block_model.CAUSE_NO_BANK]
 
 
 class CaseError(Exception):
@@ -53,6 +57,7 @@ class Generator:
         self.received = 0
         self.sink = 100
         self.output_cut = False
+        self.last_causes = 0
 
     # Script lines
 
@@ -103,6 +108,82 @@ class Generator:
     def beat(self, tuser, tlast, tdata):
         event = self.block.beat(tuser, tlast, tdata)
         self.emit("BEAT %05x %d %048x" % (tuser, tlast, tdata))
+        self.last_causes = sum(1 for word in event.split() if word in CAUSE_NAMES)
+        return event
+
+    # Synchronized writes
+
+    def sync_prepare(self, sync):
+        """Reads a write tied to the next beat, and acts the part that goes first.
+
+        The write completes `offset` edges before the beat. Any effect but a
+        counter or status clear is taken before the beat when the write
+        completes on the beat's edge or earlier, and after it otherwise.
+        """
+        addr, data = number(sync["addr"]), number(sync["data"])
+        strb, offset = number(sync.get("strb", 15)), int(sync["offset"])
+        write = dict(addr=addr, data=data, strb=strb, offset=offset, err=0, plain=data,
+                     clear=False, w1c=0)
+        acts = data & block_model.strobe_mask(strb)
+        if addr == CTRL:
+            write["plain"] = data & ~CLEAR_COUNTERS
+            write["clear"] = bool(acts & CLEAR_COUNTERS)
+        elif addr == IRQ_STATUS:
+            write["plain"] = None
+            write["w1c"] = acts & 0x1F
+        if write["plain"] is not None and offset >= 0:
+            write["err"] = self.block.write(addr, write["plain"], strb)
+        return write
+
+    def sync_beat(self, write, tuser, tlast, tdata):
+        """The beat of a synchronized write, with the clears placed by edge.
+
+        A stray beat's marks are recorded one edge after the beat, and its
+        causes from that edge on, one per edge. A clear on the edge of an
+        event leaves a counter at zero and a status bit set.
+        """
+        block = self.block
+        if self.lines and self.lines[-1].startswith("BEAT") and self.last_causes > 1:
+            raise CaseError("synchronized write right after a beat with two causes")
+        counters, status = list(block.counters), block.irq_status
+        position = len(self.lines)
+        event = self.beat(tuser, tlast, tdata)
+        if write["plain"] is not None and write["offset"] < 0:
+            write["err"] = block.write(write["addr"], write["plain"], write["strb"])
+
+        # edges of the beat's events, counted from the beat's edge
+        counter_edges = {}
+        status_edges = {}
+        causes = [word for word in event.split() if word in CAUSE_NAMES]
+        for order, name in enumerate(causes):
+            cause = CAUSE_NAMES.index(name) + 1
+            counter_edges.setdefault(cause - 1, []).append(1 + order)
+            bit = block_model.IRQ_DROP if cause == block_model.CAUSE_NO_BANK else block_model.IRQ_ABORT
+            status_edges.setdefault(bit, []).append(1 + order)
+        if event.endswith("stray"):
+            counter_edges[STRAY_COUNTER] = [1]
+            status_edges[block_model.IRQ_STRAY] = [1]
+        for index, count in enumerate(block.counters):
+            if count - counters[index] != len(counter_edges.get(index, [])):
+                raise CaseError("synchronized beat moved counter %d in a way the edges do not cover"
+                                % index)
+
+        clear_edge = -write["offset"]
+        if write["clear"]:
+            block.counters = [sum(1 for edge in counter_edges.get(index, []) if edge > clear_edge)
+                              for index in range(len(block.counters))]
+        if write["w1c"]:
+            value = 0
+            for bit in (1 << b for b in range(5)):
+                edges = status_edges.get(bit, [])
+                kept = status & bit and not write["w1c"] & bit
+                marked = edges and (not write["w1c"] & bit or max(edges) >= clear_edge)
+                value |= bit if kept or marked else 0
+            block.irq_status = value
+
+        self.lines.insert(position, "APBWSYNC %03x %08x %x %d %d" % (
+            write["addr"], write["data"] & 0xFFFFFFFF, write["strb"], write["err"],
+            write["offset"]))
         return event
 
     def idle(self, cycles, exact=False):
@@ -249,23 +330,7 @@ class Generator:
                 self.beat(tuser, int(step.get("tlast", 0)), tdata)
                 continue
 
-            # The write completes `offset` edges before the beat, and a stray
-            # beat's events are recorded one edge after it. A write on that
-            # edge meets them: CLEAR_COUNTERS wins, and a status bit stays
-            # set, so the model takes a CTRL write after the beat and any
-            # other write before it.
-            addr, data = number(sync["addr"]), number(sync["data"])
-            strb, offset = number(sync.get("strb", 15)), int(sync["offset"])
-            first = offset > -STRAY_EVENT_EDGES or (offset == -STRAY_EVENT_EDGES
-                                                   and addr != REGISTER_NAMES["CTRL"])
-            if first:
-                err = self.block.write(addr, data, strb)
-            position = len(self.lines)
-            self.beat(tuser, int(step.get("tlast", 0)), tdata)
-            if not first:
-                err = self.block.write(addr, data, strb)
-            self.lines.insert(position, "APBWSYNC %03x %08x %x %d %d" % (
-                addr, data & 0xFFFFFFFF, strb, err, offset))
+            self.sync_beat(self.sync_prepare(sync), tuser, int(step.get("tlast", 0)), tdata)
 
     def op_config(self, step):
         writes = self.config_writes(step)
@@ -367,13 +432,9 @@ class Generator:
 
         # an APB write that completes `offset` edges before the start of packet
         sync = step.get("write_with_sop")
-        sync_line = None
+        write = None
         if sync:
-            addr, data = number(sync["addr"]), number(sync["data"])
-            strb, offset = number(sync.get("strb", 15)), int(sync["offset"])
-            if offset >= 0:
-                err = block.write(addr, data, strb)
-            sync_line = "APBWSYNC %03x %08x %x %%d %d" % (addr, data & 0xFFFFFFFF, strb, offset)
+            write = self.sync_prepare(sync)
             if block.in_packet is not None:
                 self._apb_inside_packet()
 
@@ -414,15 +475,10 @@ class Generator:
         for index, beat in enumerate(beat_list):
             if latency and index == len(beat_list) - 1:
                 self.emit("LATSTART")
-            if index == 0 and sync_line:
-                # a write completing after the start of packet acts after it in the model
-                position = len(self.lines)
-                self.beat(*beat)
-                if offset < 0:
-                    err = block.write(addr, data, strb)
-                    if block.in_packet is not None:
-                        self._apb_inside_packet()
-                self.lines.insert(position, sync_line % err)
+            if index == 0 and write:
+                self.sync_beat(write, *beat)
+                if write["offset"] < 0 and block.in_packet is not None:
+                    self._apb_inside_packet()
             else:
                 self.beat(*beat)
             if index in gaps:
