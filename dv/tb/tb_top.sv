@@ -411,11 +411,16 @@ module tb_top;
     sync_write = 1'b1;
   endtask
 
-  // A beat with the pending synchronized write, or a held TLAST beat, at the
-  // same edge. The APB access takes two edges from its setup and the beat one
-  // from its valid, so each side waits for its own start. The side that
-  // finishes first releases its bus, so that neither the beat nor the write
-  // is taken twice while the other side waits.
+  task automatic check_released();
+    check(cb.m_tvalid && cb.m_tready && cb.m_tlast, $sformatf(
+          "cycle %0d: the held TLAST beat did not leave with the released beat", cb.cycle));
+  endtask
+
+  // A beat with the pending synchronized write, a held TLAST beat, or both, at
+  // the edges the script asks for. The APB access takes two edges from its
+  // setup and the beat one from its valid, so each side waits for its own
+  // start. The side that finishes first releases its bus, so that neither the
+  // beat nor the write is taken twice while the other side waits.
   task automatic send_beat(input logic [S_TUSER_W-1:0] tuser, input logic tlast,
                            input logic [S_TDATA_W-1:0] tdata);
     int write_wait;
@@ -423,20 +428,13 @@ module tb_top;
     longint write_edge;
     longint beat_edge;
     logic error;
-    if (sync_release && sync_write) begin
-      check(1'b0, "a synchronized write cannot go with a released TLAST beat");
-      sync_write = 1'b0;
-    end
-    if (sync_release) begin
-      sync_release = 1'b0;
-      u_sink.hold_last = 1'b0;
-      u_source.send(tuser, tlast, tdata);
-      check(cb.m_tvalid && cb.m_tready && cb.m_tlast, $sformatf(
-            "cycle %0d: the held TLAST beat did not leave with the released beat", cb.cycle));
-      return;
-    end
+    bit release_last;
+    release_last = sync_release;
+    sync_release = 1'b0;
     if (!sync_write) begin
+      if (release_last) u_sink.hold_last = 1'b0;
       u_source.send(tuser, tlast, tdata);
+      if (release_last) check_released();
       return;
     end
     sync_write = 1'b0;
@@ -464,8 +462,10 @@ module tb_top;
           u_source.release_bus();
           repeat (beat_wait) @(cb);
         end
+        if (release_last) u_sink.hold_last = 1'b0;
         u_source.send(tuser, tlast, tdata);
         beat_edge = longint'(cb.cycle);
+        if (release_last) check_released();
         if (sync_offset < 0) u_source.release_bus();
       end
     join

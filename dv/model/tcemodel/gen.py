@@ -135,47 +135,68 @@ class Generator:
             write["err"] = self.block.write(addr, write["plain"], strb)
         return write
 
-    def sync_beat(self, write, tuser, tlast, tdata):
+    def release_events(self):
+        """Lets the oldest packet leave on the coming beat's edge.
+
+        Returns the registers before it left and its marks, as events of the
+        beat's own edge, for a synchronized write on that beat.
+        """
+        block = self.block
+        counters, status = list(block.counters), block.irq_status
+        block.irq_status = 0
+        block.drain(1)
+        marks = block.irq_status
+        block.irq_status = status | marks
+        counter_events = {index: [(0, count - counters[index])]
+                          for index, count in enumerate(block.counters) if count != counters[index]}
+        status_events = {1 << b: [0] for b in range(5) if marks & 1 << b}
+        return counters, status, counter_events, status_events
+
+    def sync_beat(self, write, tuser, tlast, tdata, earlier=None):
         """The beat of a synchronized write, with the clears placed by edge.
 
         A stray beat's marks are recorded one edge after the beat, and its
-        causes from that edge on, one per edge. A clear on the edge of an
-        event leaves a counter at zero and a status bit set.
+        causes from that edge on, one per edge. An output packet released on
+        the beat's edge (`earlier`) leaves its marks on that edge. A clear on
+        the edge of an event leaves a counter at zero and a status bit set.
         """
         block = self.block
         if self.lines and self.lines[-1].startswith("BEAT") and self.last_causes > 1:
             raise CaseError("synchronized write right after a beat with two causes")
-        counters, status = list(block.counters), block.irq_status
+        if earlier:
+            counters, status, counter_events, status_events = earlier
+        else:
+            counters, status, counter_events, status_events = \
+                list(block.counters), block.irq_status, {}, {}
         position = len(self.lines)
         event = self.beat(tuser, tlast, tdata)
         if write["plain"] is not None and write["offset"] < 0:
             write["err"] = block.write(write["addr"], write["plain"], write["strb"])
 
-        # edges of the beat's events, counted from the beat's edge
-        counter_edges = {}
-        status_edges = {}
+        # events as (edge, amount), with edges counted from the beat's edge
         causes = [word for word in event.split() if word in CAUSE_NAMES]
         for order, name in enumerate(causes):
             cause = CAUSE_NAMES.index(name) + 1
-            counter_edges.setdefault(cause - 1, []).append(1 + order)
+            counter_events.setdefault(cause - 1, []).append((1 + order, 1))
             bit = block_model.IRQ_DROP if cause == block_model.CAUSE_NO_BANK else block_model.IRQ_ABORT
-            status_edges.setdefault(bit, []).append(1 + order)
+            status_events.setdefault(bit, []).append(1 + order)
         if event.endswith("stray"):
-            counter_edges[STRAY_COUNTER] = [1]
-            status_edges[block_model.IRQ_STRAY] = [1]
+            counter_events.setdefault(STRAY_COUNTER, []).append((1, 1))
+            status_events.setdefault(block_model.IRQ_STRAY, []).append(1)
         for index, count in enumerate(block.counters):
-            if count - counters[index] != len(counter_edges.get(index, [])):
+            if count - counters[index] != sum(amount for _, amount in counter_events.get(index, [])):
                 raise CaseError("synchronized beat moved counter %d in a way the edges do not cover"
                                 % index)
 
         clear_edge = -write["offset"]
         if write["clear"]:
-            block.counters = [sum(1 for edge in counter_edges.get(index, []) if edge > clear_edge)
+            block.counters = [sum(amount for edge, amount in counter_events.get(index, [])
+                                  if edge > clear_edge)
                               for index in range(len(block.counters))]
         if write["w1c"]:
             value = 0
             for bit in (1 << b for b in range(5)):
-                edges = status_edges.get(bit, [])
+                edges = status_events.get(bit, [])
                 kept = status & bit and not write["w1c"] & bit
                 marked = edges and (not write["w1c"] & bit or max(edges) >= clear_edge)
                 value |= bit if kept or marked else 0
@@ -422,12 +443,16 @@ class Generator:
         block = self.block
 
         # the start of packet meets the TLAST handshake of the oldest packet out
+        earlier = None
         if step.get("at_release"):
             if not self.pending or self.sink != 100:
                 raise CaseError("at_release needs a packet to leave and a sink that is always ready")
             self.emit("SYNCLAST %d" % step.get("max_cycles", 200000))
             self.received += 1
-            block.drain(1)
+            if step.get("write_with_sop"):
+                earlier = self.release_events()
+            else:
+                block.drain(1)
             del self.pending[:1]
 
         # an APB write that completes `offset` edges before the start of packet
@@ -476,7 +501,7 @@ class Generator:
             if latency and index == len(beat_list) - 1:
                 self.emit("LATSTART")
             if index == 0 and write:
-                self.sync_beat(write, *beat)
+                self.sync_beat(write, *beat, earlier=earlier)
                 if write["offset"] < 0 and block.in_packet is not None:
                     self._apb_inside_packet()
             else:
