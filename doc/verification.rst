@@ -63,13 +63,17 @@ the next ``BEAT``, or after it for a negative number, and the testbench checks
 that the two landed that far apart. ``SYNCLAST`` makes the sink hold back the
 TLAST beat of the packet now leaving until the next ``BEAT`` is presented, so
 the TLAST handshake and that beat's handshake share one edge, and the
-testbench checks that they did. ``APBWRESET`` starts an APB write and a reset
-together, in the write's setup or access phase. The generator takes the write before the beat
-when it completes on the beat's edge or earlier, and the release before the
-start of packet, because those are the outcomes the interface specification
-gives for those edges. A beat's events are only bounded (they show by the
-fourth edge after it), so where a write lands inside that window a case
-checks only the bits the specification decides, through ``mask``.
+testbench checks that they did. The two can tie a write, a TLAST handshake
+and a start of packet together. ``APBWRESET`` starts an APB write and a reset
+together, in the write's setup or access phase. The generator takes the
+release before the start of packet, and an apply or any other write before
+the beat when it completes on the beat's edge or earlier. A counter or status
+clear is placed against each event by the edge at which the interface
+specification records it (the handshake edge for an output packet released
+by ``SYNCLAST``, one edge after the beat for a stray, and one edge per cause
+from there), with the clear winning on a counter and the event on a status
+bit when the two meet. Every bit of every read is then
+decided, so no case needs ``mask`` for such a write.
 
 A case that names several builds runs on each of them, so the generator
 models every listed build and stops with an error if their scripts or
@@ -286,12 +290,21 @@ exercise.
        ``latency_worst_no_excision``
      - the latency figures of the requirements
 
-The clear on the edge of an event is checked only where the interface
-specification decides it. A stray beat at edge t shows by edge t + 4, so a
-clear that completes at or before t must leave the event's mark, a
-CLEAR_COUNTERS from t + 4 on must leave zero and a status clear from t + 5
-on must leave the bit clear. In between, the result depends on the edge at
-which the block records the event, which the specification does not fix.
+``clear_meets_event`` puts a clear on every edge around an event, with
+every bit checked. With a stray beat accepted at edge t, a CLEAR_COUNTERS or
+STRAY clear runs from t - 2 to t + 7. With a start of packet at edge t that
+truncates an open packet and fails on its tone index, TRUNCATED is recorded
+at t + 1 and TONE_GAP at t + 2, and a CLEAR_COUNTERS or ABORT clear runs from
+t - 1 to t + 4. A clear at t + 1 therefore leaves ``CNT_TRUNCATED`` at zero
+and ``CNT_TONE_GAP`` at one, and an ABORT clear at t + 2 leaves the bit set.
+With an output TLAST handshake held to edge t, a CLEAR_COUNTERS or DONE
+clear runs from t - 2 to t + 2, so a clear at t leaves ``CNT_PACKETS`` at
+zero and DONE set.
+
+Reads after ``WAITOUT`` start their setup phase at the edge of the last TLAST
+handshake or later, because the scoreboard counts the packet at that edge.
+The interface specification records the packet counters, DONE and LOW_CONF
+at that same edge, so these reads see them without a wait.
 
 Running
 -------
@@ -574,7 +587,7 @@ both-banks-QUEUED state did not occur in those cases on the two-bank builds.
    * - Point
      - Why it is not reached
    * - Counter saturation in ``tce_csr`` (``sat_add``)
-     - It takes 2^32 events.
+     - It takes 2^32 events. The ``tce_csr_counters`` proof covers it.
    * - Saturation of the sample counts in ``tce_ingest`` (``add_saturate``)
      - A packet holds at most 4 x 512 x 4 = 8,192 samples, below 65,535.
    * - ``tce_ingest`` cause queue, a first cause while one is pending
@@ -600,9 +613,10 @@ Formal proofs
 another, and stops at the first one that does not pass. A proof that ends
 undecided fails like a counterexample. Every proof here is unbounded. The
 ``abc pdr`` proofs hold in every reachable state, and the ``smtbmc`` proofs
-are by k-induction, whose depth (3 or 6) is the length of the induction
-window and not a limit on the cycles covered. Each harness resets the design
-in its first cycle and lets reset come back at any later cycle. Yosys reads
+are by k-induction, whose depth (2 to 6) is the length of the induction
+window and not a limit on the cycles covered. Each harness but the counter
+proof's resets the design in its first cycle and lets reset come back at any
+later cycle. Yosys reads
 immediate assertions only, so each property is written in its harness as an
 assertion over counters and flags, and the same property runs as concurrent
 SVA in every top-level simulation (see below).
@@ -827,13 +841,49 @@ source or sink that stops therefore never fires the check, and it is armed
 in every case. Its bounds are loose (170,274 cycles at 4x4, N = 512 and three
 iterations), so it finds hangs, not slowness.
 
+Counters and status bits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 32-bit counters cannot reach 2^32 - 1 in simulation, because that takes
+2^32 events and the testbench has no way to preload a counter. The
+``tce_csr_counters`` proof covers them instead. Its harness runs ``tce_csr``
+(``NUM_BANKS`` = 1) with free events, amounts, APB pins and reset, and
+rebuilds every counter and status bit from the ports. The clears are taken
+from the APB pins as the interface specification defines them: a write that
+completes at the edge, to ``CTRL`` with ``CLEAR_COUNTERS`` in a strobed byte,
+or to ``IRQ_STATUS`` with ones in a strobed byte. The bus is held to the APB
+rules (an access phase follows a setup phase or a wait state of the same
+access, with the address, data and strobes held). It proves at every edge:
+
+* that each counter is zero after a reset or a clear, even when an event
+  comes at the same edge;
+* that it otherwise adds its event's amount and stays at 2^32 - 1 once it
+  is there, also for the packet counters that add up to 65,535 at once;
+* that a status bit is set by its event, cleared only by a clear without an
+  event at the same edge, and that ``o_irq`` is the OR of the enabled bits.
+
+Unlike the other harnesses, this one does not reset the design in its first
+cycle. The counters and status bits start at any value, with only the
+access under way restricted (no write pending and no access phase in the
+first cycle). The induction closes at depth 2 (the file uses 4), so the
+proof covers every starting value, 2^32 - 1 included. With ``sat_add`` made to wrap, with the
+clear taken out of the counter reset, or with a status clear that wins over
+its event, copies of ``tce_csr`` failed the proof with a counterexample.
+
+``tce_csr`` carries the same properties as concurrent SVA in every top-level
+case (``a_counter_clear``, ``a_counter_step`` and ``a_counter_stays_full``,
+and ``a_event_wins_clear`` for the status bits). In simulation they check
+every counter step but never see a counter at its limit.
+
 Results
 ~~~~~~~
 
 These times were measured by ``make formal``, which runs the proofs one at a
 time and took 3 minutes 23 seconds in all on a machine shared with other
 jobs. The ``abc pdr`` times vary with the load, and ``tce_ingest`` has taken
-up to 90 s.
+up to 90 s. The counter proof came later. Its time is from a ``make formal``
+run of all twelve proofs, which passed in 5 minutes 21 seconds while test
+runs shared the machine.
 
 .. list-table::
    :header-rows: 1
@@ -842,6 +892,10 @@ up to 90 s.
      - Engine
      - Result
      - Time
+   * - ``tce_csr_counters``
+     - k-induction, depth 4
+     - pass
+     - 5 s
    * - ``tce_mem_banks``
      - abc pdr
      - pass

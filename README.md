@@ -78,7 +78,7 @@ is missing and calls exactly this command. Other targets:
 | `make pnr` | the OpenROAD flow to routing |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
-| `make formal` | SymbiYosys proofs of the bank state machine, ingest progress and bank pulses, and output order, transport and drain progress |
+| `make formal` | SymbiYosys proofs of the bank state machine, ingest progress and bank pulses, output order, transport and drain progress, and the register counters and status bits |
 | `make coverage` | line and branch coverage of every test, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
 
@@ -128,7 +128,7 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), see known issues | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership, ingest progress, output order, samples, transport and drain progress, sequencer progress | proved, unbounded | all 11 proofs pass in 3 min 23 s | `make formal` |
+| Formal proofs: bank ownership, ingest progress, output order, samples, transport and drain progress, sequencer progress, register counters and status bits | proved, unbounded | all 12 proofs pass in 5 min 21 s on a machine shared with test runs | `make formal` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement | `make synth` |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed | `make netlist` (reset check) |
@@ -208,15 +208,6 @@ feature or check not yet built.
   checked by assertions in simulation, not by a formal proof.
 - `make mutants` takes about 30 minutes at two jobs on a loaded machine, most
   of CI's half-hour aim.
-- No test checks that the 32-bit counters saturate at 2^32 - 1, or that
-  CLEAR_COUNTERS and an event on one edge leave zero at that value. Reaching
-  it takes 2^32 events at the ports, and the testbench has no way to preload
-  a counter.
-- A clear that meets an event is checked only where the specification
-  decides the result (`clear_meets_event`). The specification says that an
-  input beat's events show by the fourth edge after it, not on which edge
-  they are recorded, so a clear inside that window can go either way.
-- Reads of the packet counters, DONE and LOW_CONF that follow a `waitout`
-  can start before the fourth edge after the TLAST handshake, which is
-  earlier than the specification promises. They pass because the block
-  shows these events sooner.
+- The 32-bit counters reach 2^32 - 1 only in the `tce_csr_counters` proof.
+  No simulation gets there, because it takes 2^32 events at the ports and
+  the testbench has no way to preload a counter.
