@@ -242,25 +242,29 @@ exercise.
        ``abort_truncated_idle``, ``idle_limit_exact``,
        ``idle_while_discarding``, ``abort_streams``,
        ``cover_unused_parts``,
-       ``tone_index_odd``, ``last_cause_sequence``, ``cause_pileup``,
+       ``tone_index_odd``, ``tone_index_symbol_edge``,
+       ``last_cause_sequence``, ``cause_pileup``,
        ``corner_abort_while_draining``, ``abort_symbols_while_draining``,
        ``seq_wrap``
      - every cause, its counter, LAST_CAUSE after each one and the ABORT
        bit, a cover check confined to the used rows and columns, two causes on one beat followed by a third on the next,
        discarding up to TLAST, recovery on the next beat, IDLE_LIMIT one
        cycle below and on its value up to 65,535 and never outside a
-       packet, odd tone indices, aborts between
+       packet, odd tone indices, a repeated or early tone 0 at a symbol
+       boundary, aborts between
        symbols while the other bank drains, the sequence number at every
        claim and its wrap
    * - Banks and drops
      - ``drop_no_bank``, ``drop_one_bank``, ``release_start``,
        ``truncate_no_free_bank``, ``truncate_one_bank``,
        ``release_claim_one_bank``, ``release_claim_bank_order``,
-       ``bank_status``, ``bank_status_one_bank``, ``queued_behind_process``
+       ``bank_status``, ``bank_status_one_bank``, ``queued_behind_process``,
+       ``drain_under_stall``
      - NO_BANK and the DROP bit, a truncating start of packet that claims
        the bank it frees, a start of packet on the edge of the TLAST
        handshake that frees a bank, the lowest-numbered FREE bank, STATUS
-       codes, STREAMS before the bank check, processing in arrival order
+       codes, DRAIN under a stalled sink, STREAMS before the bank check,
+       processing in arrival order
    * - Registers and interrupts
      - ``registers_reset_values``, ``registers_pslverr``,
        ``registers_failed_writes``, ``registers_w1c_counters``,
