@@ -211,3 +211,9 @@ feature or check not yet built.
 - The 32-bit counters reach 2^32 - 1 only in the `tce_csr_counters` proof.
   No simulation gets there, because it takes 2^32 events at the ports and
   the testbench has no way to preload a counter.
+- The interface specification gives the edge at which an `IDLE_LIMIT`
+  abort is recorded, at which a claim shows in `SEQ` and `STATUS`, and at
+  which a bank moves to DRAIN, but no case reads or clears on those exact
+  edges. The cases check these events only once they have settled. The
+  edges of stray beats, of the causes of a beat and of an output TLAST
+  handshake are checked on every edge by `clear_meets_event`.
