@@ -6,25 +6,25 @@
 module tce_csr_counters_formal
   import tce_pkg::*;
 (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_apb_psel,
-    input logic                  i_apb_penable,
-    input logic                  i_apb_pwrite,
-    input logic [APB_ADDR_W-1:0] i_apb_paddr,
-    input logic [APB_DATA_W-1:0] i_apb_pwdata,
-    input logic [           3:0] i_apb_pstrb,
-    input logic [           2:0] i_apb_pprot,
-    input logic                  i_commit,
-    input logic                  i_cause_valid,
-    input cause_e                i_cause,
-    input logic                  i_stray,
-    input logic                  i_pkt_done,
-    input logic [          15:0] i_pkt_sat,
-    input logic [          15:0] i_pkt_erased,
-    input logic [          15:0] i_pkt_excised,
-    input logic [           4:0] i_pkt_low_conf,
-    input logic [          15:0] i_pkt_out_sat
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_apb_psel,
+    input logic                    i_apb_penable,
+    input logic                    i_apb_pwrite,
+    input logic   [APB_ADDR_W-1:0] i_apb_paddr,
+    input logic   [APB_DATA_W-1:0] i_apb_pwdata,
+    input logic   [           3:0] i_apb_pstrb,
+    input logic   [           2:0] i_apb_pprot,
+    input logic                    i_commit,
+    input logic                    i_cause_valid,
+    input cause_e                  i_cause,
+    input logic                    i_stray,
+    input logic                    i_pkt_done,
+    input logic   [          15:0] i_pkt_sat,
+    input logic   [          15:0] i_pkt_erased,
+    input logic   [          15:0] i_pkt_excised,
+    input logic   [           4:0] i_pkt_low_conf,
+    input logic   [          15:0] i_pkt_out_sat
 );
 
   localparam int NUM_COUNTERS = 14;

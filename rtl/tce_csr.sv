@@ -536,12 +536,14 @@ module tce_csr
   end
 
   a_counter_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !clear_counters |=> counter_r == $past(counter_expect));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_counters |=> counter_r == $past(
+      counter_expect
+  ));
 
   a_counter_stays_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !clear_counters |=> ($past(counter_full) & ~counter_full) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_counters |=> ($past(
+      counter_full
+  ) & ~counter_full) == '0);
 `endif
 
 endmodule
