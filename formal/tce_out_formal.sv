@@ -4,11 +4,13 @@
 // beat picked at random from its issue to its handshake, so the port carries
 // the issued beats unchanged and in order under any TREADY pattern. The flow
 // checks add no pause inside a packet, the first beat within FIRST_MAX cycles
-// and fair progress. PROVE selects the lemma a run proves (1 to 3) or the
-// sample check (4), and the CHECK_ parameters the properties a run checks
-// with every lemma assumed (PROVE = 0).
+// and fair progress. PROVE selects the lemma a run proves (1 to 3), the
+// sample transport to the port (4) or the output conversion up to the round
+// stage (5), and the CHECK_ parameters the properties a run checks with every
+// lemma assumed (PROVE = 0).
 module tce_out_formal
   import tce_pkg::*;
+  import tce_tb_convert_pkg::*;
 #(
     parameter int NUM_BANKS    = 2,
     parameter int PROVE        = 0,
@@ -32,7 +34,9 @@ module tce_out_formal
     input float_t       [NUM_BANKS-1:0][NRX_MAX-1:0] i_antenna_noise,
     input word_t        [          3:0]              i_est_rd_data,
     input logic                                      i_m_axis_tready,
-    input logic                                      i_pick
+    input logic                                      i_pick,
+    input mant_t                                     i_key_i,
+    input mant_t                                     i_key_q
 );
 
   localparam int N = 64;
@@ -68,8 +72,13 @@ module tce_out_formal
   cfg_t        [NUM_BANKS-1:0]       bank_cfg_r;
   tone_map_t   [NUM_BANKS-1:0]       bank_tone_map_r;
 
+  // Link records as the sequencer leaves them, written only in PROCESS
+  link_result_t [NUM_BANKS-1:0][LINKS-1:0] bank_result_r;
+  link_result_t [NUM_BANKS-1:0][LINKS-1:0] link_result;
+
   // Output
   logic                              drain_start;
+  logic        [         15:0]       pkt_out_sat;
   logic                              release_bank;
   logic                              tvalid;
   logic        [M_TDATA_W-1:0]       tdata;
@@ -90,7 +99,7 @@ module tce_out_formal
       .i_bank_tone_map(bank_tone_map_r),
       .i_meta         (i_meta),
       .i_bank_seq     (bank_seq),
-      .i_link_result  (i_link_result),
+      .i_link_result  (link_result),
       .i_antenna_noise(i_antenna_noise),
       .o_est_rd_en    (),
       .o_est_rd_addr  (est_addr),
@@ -105,7 +114,7 @@ module tce_out_formal
       .o_pkt_erased   (),
       .o_pkt_excised  (),
       .o_pkt_low_conf (),
-      .o_pkt_out_sat  ()
+      .o_pkt_out_sat  (pkt_out_sat)
   );
 
   tce_mem_banks u_banks (
@@ -545,12 +554,45 @@ module tce_out_formal
     end
   end
 
-  // Output samples (PROVE = 4). The estimate memory is modelled so that
-  // macro m returns Q = m and I = {address, lane} on every lane, two cycles
-  // after the address, and every link has exponent 0 and output scale 0, so
-  // each sample leaves unchanged. The run then checks that every data beat
-  // carries the samples of its own tone, beat and link.
+  // Output samples (PROVE = 4). The estimate memory returns on every macro m
+  // and lane t the sample I = {address, t} ^ KEY_I and Q = m ^ KEY_Q, two
+  // cycles after the address, for a key chosen freely at reset. Each sample
+  // names its own place, and for any stored word and place some key puts
+  // that word there. Exponents, NO_TONES and OUT_SCALE are free, so the run
+  // checks every data beat against the output conversion of the interface
+  // specification, and the packet's saturation count against its samples.
   localparam int DATA_RUN = 4;
+  localparam int ROUND_RUN = 5;
+  localparam bit SAMPLES = PROVE == DATA_RUN || PROVE == ROUND_RUN;
+  localparam int SAT_W = 3;
+  localparam int CODE_W = 6;
+  localparam int SHIFT_LIMIT = 16;
+
+  // Records change only while the sequencer owns the bank
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (is_process[b]) begin
+        bank_result_r[b] <= i_link_result[b];
+      end
+    end
+  end
+
+  assign link_result = SAMPLES ? bank_result_r : i_link_result;
+
+  // Key, held from the first cycle
+  mant_t key_i_r;
+  mant_t key_q_r;
+
+  always_ff @(posedge i_clk) begin
+    key_i_r <= i_key_i;
+    key_q_r <= i_key_q;
+  end
+
+  always_comb begin
+    if (started_r) begin
+      assume (i_key_i == key_i_r && i_key_q == key_q_r);
+    end
+  end
 
   logic [7:0] est_addr_d1_r;
   logic [7:0] est_addr_d2_r;
@@ -563,8 +605,9 @@ module tce_out_formal
   always_comb begin
     for (int m = 0; m < 4; m++) begin
       for (int t = 0; t < LANES; t++) begin
-        est_data[m][t].i = PROVE == DATA_RUN ? 16'({est_addr_d2_r, 3'(t)}) : i_est_rd_data[m][t].i;
-        est_data[m][t].q = PROVE == DATA_RUN ? 16'(m) : i_est_rd_data[m][t].q;
+        est_data[m][t].i = SAMPLES ? 16'({est_addr_d2_r, 3'(t)}) ^ key_i_r :
+            i_est_rd_data[m][t].i;
+        est_data[m][t].q = SAMPLES ? 16'(m) ^ key_q_r : i_est_rd_data[m][t].q;
       end
     end
   end
@@ -577,90 +620,190 @@ module tce_out_formal
     return 5'({index[1:0], 2'(i)}) < links;
   endfunction
 
-  // The data beat the output must send for a descriptor
-  function automatic logic [M_TDATA_W-1:0] beat_data(
-      input logic [4:0] links, input logic [2:0] index, input logic [TONE_W-1:0] tone);
-    logic [M_TDATA_W-1:0] data;
-    data = '0;
-    for (int i = 0; i < 4; i++) begin
-      if (link_on(links, index, i)) data[32*i+:32] = {16'(i), 16'({index[1:0], tone})};
-    end
-    return data;
+  // Stored sample of a place
+  function automatic cplx_t stored(input logic [2:0] index, input logic [TONE_W-1:0] tone,
+                                   input int i, input mant_t key_i, input mant_t key_q);
+    return {16'(i) ^ key_q, 16'({index[1:0], tone}) ^ key_i};
+  endfunction
+
+  // Lemma on the unit's own link control: e_W + S clamped to 16 either way,
+  // offset by 16
+  function automatic logic [CODE_W-1:0] shift_code(input exp_t exponent, input scale_t scale);
+    logic signed [EXP_W+1:0] power;
+    power = (EXP_W + 2)'(exponent) + (EXP_W + 2)'(scale);
+    if (power > SHIFT_LIMIT) power = SHIFT_LIMIT;
+    if (power < -SHIFT_LIMIT) power = -SHIFT_LIMIT;
+    return CODE_W'(power + SHIFT_LIMIT);
   endfunction
 
   logic [4:0] drain_links;
-  logic       data_hold;
+  link_result_t [LINKS-1:0] drain_result;
+  scale_t drain_scale;
 
   assign drain_links = links_of(bank_cfg_r[u_out.bank_r]);
+  assign drain_result = link_result[u_out.bank_r];
+  assign drain_scale = bank_cfg_r[u_out.bank_r].out_scale;
+
+  // Expected beat at the round stage, from copies of the tone select stage's
+  // samples and of their links' records. What the round stage gives is
+  // carried with the beat to the output register and into the FIFO slot it
+  // takes.
+  cplx_t        [3:0]                   round_sample_r;
+  exp_t         [3:0]                   round_exp_r;
+  logic         [3:0]                   round_on_r;
+  scale_t                               round_scale_r;
+  logic                                 round_data_beat;
+  logic [SAT_W-1:0]                     round_sat;
+  logic [M_TDATA_W-1:0]                 round_data;
+  logic                                 entry_data_beat_r;
+  logic [SAT_W-1:0]                     entry_sat_r;
+  logic [M_TDATA_W-1:0]                 entry_data_r;
+  logic [M_TUSER_W-1:0]                 entry_user_r;
+  logic [FIFO_DEPTH-1:0][M_TDATA_W-1:0] shadow_data_r;
+  logic [FIFO_DEPTH-1:0][M_TUSER_W-1:0] shadow_user_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < 4; i++) begin
+      link_result_t link;
+      link = drain_result[4*u_out.sample_beat_r.index[1:0]+i];
+      round_sample_r[i] <= u_out.sample_r[i];
+      round_exp_r[i] <= link.exponent;
+      round_on_r[i] <= link_on(drain_links, u_out.sample_beat_r.index, i) && !link.flags.no_tones;
+    end
+    round_scale_r <= drain_scale;
+  end
+
+  assign round_data_beat = u_out.wide_beat_r.valid && !u_out.wide_beat_r.header;
 
   always_comb begin
-    data_hold = bank_cfg_r[0].out_scale == '0 && bank_cfg_r[NUM_BANKS-1].out_scale == '0;
-    if (!idle && !u_out.start_r && u_out.links_r != drain_links) data_hold = 1'b0;
+    round_data = '0;
+    round_sat  = '0;
+    for (int i = 0; i < 4; i++) begin
+      logic [MANT_W:0] out_i;
+      logic [MANT_W:0] out_q;
+      out_i = convert(round_sample_r[i].i, round_exp_r[i], round_scale_r);
+      out_q = convert(round_sample_r[i].q, round_exp_r[i], round_scale_r);
+      if (round_on_r[i]) begin
+        round_data[32*i+:32] = {out_q[MANT_W-1:0], out_i[MANT_W-1:0]};
+        round_sat += SAT_W'(out_i[MANT_W] || out_q[MANT_W]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    entry_data_beat_r <= round_data_beat;
+    entry_sat_r <= round_data_beat ? u_out.beat_saturated : '0;
+    entry_data_r <= u_out.data_beat;
+    entry_user_r <= {3'd0, u_out.wide_beat_r.tone, u_out.wide_beat_r.index, 1'b0};
+    if (u_out.out_valid_r) begin
+      shadow_data_r[u_out.write_ptr_r] <= entry_data_r;
+      shadow_user_r[u_out.write_ptr_r] <= entry_user_r;
+    end
+  end
+
+  // Saturated samples of the packet's beats that entered the FIFO
+  logic [15:0] written_sat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || drain_start) begin
+      written_sat_r <= '0;
+    end else if (u_out.out_valid_r) begin
+      written_sat_r <= written_sat_r + 16'(entry_sat_r);
+    end
+  end
+
+  // Round lemma (ROUND_RUN): every stage up to the round stage holds the
+  // stored samples of its beat's place and its links' controls, and the
+  // round stage gives their output conversion
+  logic round_hold;
+  logic data_hold;
+
+  always_comb begin
+    round_hold = 1'b1;
+    if (!idle && !u_out.start_r && u_out.links_r != drain_links) round_hold = 1'b0;
+    if (u_out.start_r && (u_out.state_r != OUT_HEADER || credit != '0)) round_hold = 1'b0;
 
     // Read pipeline and link controls
     for (int k = 1; k < 3; k++) begin
       if (u_out.read_pipe_r[k].valid && !u_out.read_pipe_r[k].header
           && (k == 1 ? est_addr_d1_r : est_addr_d2_r)
           != {u_out.read_pipe_r[k].index[1:0], u_out.read_pipe_r[k].tone[TONE_W-1:3]}) begin
-        data_hold = 1'b0;
+        round_hold = 1'b0;
       end
     end
     if (u_out.read_pipe_r[2].valid && !u_out.read_pipe_r[2].header) begin
       for (int l = 0; l < LINKS; l++) begin
-        if (u_out.link_zero_r[l] != !(5'(l) < drain_links) || u_out.link_shift_r[l] != 6'd16) begin
-          data_hold = 1'b0;
+        if (u_out.link_zero_r[l] != (!(5'(l) < drain_links) || drain_result[l].flags.no_tones)
+            || u_out.link_shift_r[l] != shift_code(drain_result[l].exponent, drain_scale)) begin
+          round_hold = 1'b0;
         end
       end
     end
 
-    // Tone select and shift stages
+    // Tone select stage
     if (u_out.sample_beat_r.valid && !u_out.sample_beat_r.header) begin
       for (int i = 0; i < 4; i++) begin
-        if (u_out.sample_r[i] != {16'(i), 16'({u_out.sample_beat_r.index[1:0],
-                                               u_out.sample_beat_r.tone})}
-            || u_out.sample_zero_r[i] != !link_on(
+        link_result_t link;
+        link = drain_result[4*u_out.sample_beat_r.index[1:0]+i];
+        if (u_out.sample_r[i] != stored(
+                u_out.sample_beat_r.index, u_out.sample_beat_r.tone, i, key_i_r, key_q_r
+            ) || u_out.sample_zero_r[i] != (!link_on(
                 drain_links, u_out.sample_beat_r.index, i
-            ) || u_out.sample_shift_r[i] != 6'd16) begin
-          data_hold = 1'b0;
-        end
-      end
-    end
-    if (u_out.wide_beat_r.valid && !u_out.wide_beat_r.header) begin
-      for (int i = 0; i < 4; i++) begin
-        if (u_out.wide_i_r[i] != (link_on(
-                drain_links, u_out.wide_beat_r.index, i
-            ) ? 33'({u_out.wide_beat_r.index[1:0], u_out.wide_beat_r.tone, 1'b0}) : '0) ||
-                u_out.wide_q_r[i] != (link_on(
-                drain_links, u_out.wide_beat_r.index, i
-            ) ? 33'({i, 1'b0}) : '0)) begin
-          data_hold = 1'b0;
+            ) || link.flags.no_tones)
+            || u_out.sample_shift_r[i] != shift_code(link.exponent, drain_scale)) begin
+          round_hold = 1'b0;
         end
       end
     end
 
-    // Output register and FIFO
-    if (u_out.out_valid_r && !u_out.out_beat_r.user[0] && u_out.out_beat_r.data != beat_data(
-            drain_links, u_out.out_beat_r.user[3:1], u_out.out_beat_r.user[12:4]
-        )) begin
+    // Round stage
+    if (round_data_beat && (u_out.data_beat != round_data || u_out.beat_saturated != round_sat))
+    begin
+      round_hold = 1'b0;
+    end
+
+  end
+
+  // Data lemma (DATA_RUN): the output register and the FIFO hold the beats
+  // the round stage gave, and the count covers every beat the FIFO took
+  always_comb begin
+    data_hold = 1'b1;
+    if (u_out.start_r && (u_out.state_r != OUT_HEADER || credit != '0 || written_sat_r != '0))
+    begin
       data_hold = 1'b0;
     end
-    for (int k = 0; k < FIFO_DEPTH; k++) begin
-      if (slot_used[k] && !u_out.fifo_r[k].user[0] && u_out.fifo_r[k].data != beat_data(
-              drain_links, u_out.fifo_r[k].user[3:1], u_out.fifo_r[k].user[12:4]
-          )) begin
+
+    // Output register
+    if (u_out.out_valid_r && !u_out.out_beat_r.user[0]) begin
+      if (!entry_data_beat_r || u_out.out_beat_r.data != entry_data_r
+          || u_out.out_beat_r.user != entry_user_r || u_out.out_saturated_r != entry_sat_r) begin
         data_hold = 1'b0;
+      end
+    end else if (u_out.out_saturated_r != '0 || (u_out.out_valid_r && entry_sat_r != '0)) begin
+      data_hold = 1'b0;
+    end
+
+    // FIFO, against the copies taken as each beat was written
+    for (int k = 0; k < FIFO_DEPTH; k++) begin
+      if (slot_used[k] && !u_out.fifo_r[k].user[0] && (u_out.fifo_r[k].data != shadow_data_r[k]
+          || u_out.fifo_r[k].user != shadow_user_r[k])) begin
+        data_hold = 1'b0;
+      end
+    end
+
+    if (!idle && !u_out.start_r && u_out.out_sat_r != written_sat_r) data_hold = 1'b0;
+  end
+
+  if (PROVE == ROUND_RUN) begin : g_round
+    always_comb begin
+      if (started_r) begin
+        assert (round_hold);
       end
     end
   end
 
   if (PROVE == DATA_RUN) begin : g_data
     always_comb begin
-      assume (i_cfg.out_scale == '0);
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        for (int l = 0; l < LINKS; l++) begin
-          assume (i_link_result[b][l].exponent == '0 && !i_link_result[b][l].flags.no_tones);
-        end
-      end
       if (started_r) begin
         assert (data_hold);
       end
@@ -668,7 +811,11 @@ module tce_out_formal
 
     always_ff @(posedge i_clk) begin
       if (checking_r && i_rst_n && pop && !tuser[0]) begin
-        assert (tdata == beat_data(drain_links, tuser[3:1], tuser[12:4]));
+        assert (tdata == shadow_data_r[u_out.read_ptr_r]
+                && tuser == shadow_user_r[u_out.read_ptr_r]);
+      end
+      if (checking_r && i_rst_n && pop && tlast) begin
+        assert (pkt_out_sat == written_sat_r);
       end
     end
   end
