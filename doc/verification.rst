@@ -462,7 +462,7 @@ Formal proofs
 another, and stops at the first one that does not pass. A proof that ends
 undecided fails like a counterexample. Every proof here is unbounded. The
 ``abc pdr`` proofs hold in every reachable state, and the ``smtbmc`` proofs
-are by k-induction, whose depth (3 or 6) is the length of the induction
+are by k-induction, whose depth (2, 3 or 6) is the length of the induction
 window and not a limit on the cycles covered. Each harness resets the design
 in its first cycle and lets reset come back at any later cycle. Yosys reads
 immediate assertions only, so each property is written in its harness as an
@@ -582,15 +582,36 @@ every cycle after the first reset.
        least once in every 4 cycles, a handshake comes at least every 4
        cycles. Drain start and release are the pulses the bank proof allows,
        and release comes exactly at the TLAST handshake.
+   * - ``tce_out_round``
+     - depth 2
+     - Every beat in the read pipeline and at the tone select holds the
+       stored samples of its own tone, beat and links, with its links' zero
+       and shift controls, and the round stage gives the output conversion
+       of those samples (``sat16(shift(m, -(e_W + S)))`` on I and Q, see
+       the interface specification, "Output conversion") and the number of
+       them whose I or Q saturates. Positions at or above Nrx * Nss and links
+       with NO_TONES give zero.
    * - ``tce_out_data``
-     - depth 6
-     - Every data beat carries, for each of its four link positions, the
-       sample that the estimate memory returned for its own tone, beat and
-       link, and zero in the positions at or above Nrx * Nss. The memory is
-       modelled so that each macro and lane returns a value naming its
-       address, lane and macro, and every link has exponent 0 and output
-       scale 0, so each sample leaves unchanged. The shift, rounding and
-       saturation themselves are left to the scoreboard.
+     - depth 2
+     - Each data beat leaves the port with the data and TUSER that the round
+       stage gave it, and the saturated-sample count at the TLAST handshake
+       is the sum of the counts of every data beat that entered the FIFO.
+
+The two sample runs model the estimate memory so that macro m returns, on
+lane t, I = {address, t} XOR K_I and Q = m XOR K_Q, two cycles after the
+address, for a key K chosen freely at reset and held. Each sample then names
+its own place, and any 16-bit word stands in any place for some key. Link
+exponents and NO_TONES are free in each bank's records and change only while
+the bank is in PROCESS, and ``OUT_SCALE`` is free per packet, so the runs cover
+every 8-bit exponent (beyond the specified -51 to 50) and every value of S
+from -32 to 31. The reference conversion is written from the interface
+specification in ``dv/tb/tce_tb_convert_pkg.sv``, apart from the RTL, and a
+sweep of every exponent and scale against the formula, for ten mantissas
+including both limits, matched it. The RTL and the specification agree:
+neither run found a case where they differ. Together with the stream run,
+which shows that every beat that enters the FIFO leaves exactly once, the
+count reported at the TLAST handshake is the number of samples of the packet
+whose I or Q saturates.
 
 Together these give the drain bound. A packet has P = 6 + U * B beats for U
 used tones, so with TREADY high at least once in every 4 cycles its TLAST
@@ -688,6 +709,75 @@ packet's TLAST, and READY and DRAIN count only cycles with the sink ready. A
 source or sink that stops therefore never fires the check, and it is armed
 in every case. Its bounds are loose (170,274 cycles at 4x4, N = 512 and three
 iterations), so it finds hangs, not slowness.
+
+Block exponents
+~~~~~~~~~~~~~~~
+
+The exponent ranges in the interface specification ("Block exponents") are
+proved where each exponent is formed, on a harness of the unit that forms it
+and from the ranges of that unit's inputs. Both runs read the unit's RTL
+without its own assertions and check the same ranges as immediate assertions
+in a separate check module.
+
+``tce_refill_exp`` runs the LS job queue of ``tce_refill`` with free jobs and
+free completions. Each accepted job is an excision pass or an inverse feed
+with A(r) at most 2048, and a job that reads the previous estimate (an
+excision pass, or a refill feed in iteration i > 1) carries an e_W of at most
+13 (i - 1) - 2. The run proves by k-induction (depth 2) that e_LS lies in -14
+to -2, and that e_F and e_X lie in -14 to 13 i - 15, so at most 37, both at
+the acceptance and in the exponent held for the feed and its shifts.
+
+``tce_xform_exp`` runs the reorder buffer of ``tce_xform``, where the output
+exponent is formed, with free sample data and free buffer RAMs, whole input
+blocks at one size N and block tags with an input exponent in -33 to 39 and 0
+to n halving stages. It proves by k-induction (depth 3) that every block
+leaves with e_out = e_in + h + sh - 4, less n for the inverse direction, with
+sh in -15 to 6 and e_out in -61 to 50. An inverse transform with every stage
+halving gives e_h in e_in - 19 to e_in + 2, and a forward transform with 1 to
+n halving stages gives e_W in e_h - 18 to e_h + 11, so in -51 to 50.
+
+Chained, the two runs give the table of the specification. An inverse
+transform fed at e_F in -14 to 37 returns e_h in -33 to 39, the range the
+engine accepts. The forward transform of the same iteration returns e_W at
+most e_F + 13, that is 13 i - 2, which is the premise of the refill run for
+the next iteration. Between the units the exponents are carried unchanged in
+the sequencer's link records and the job fields. No proof follows that path,
+so the assertions that check an exponent where it is only taken in stay
+simulation only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Exponent and range
+     - Status
+   * - ``tce_refill_jobs``, LS exponent at acceptance
+     - e_LS, -14 to -2
+     - proved by ``tce_refill_exp``
+   * - ``tce_refill_jobs``, feed exponent at acceptance
+     - e_F and e_X, -14 to 37
+     - proved by ``tce_refill_exp``
+   * - ``tce_xform``, output exponent of a block
+     - -61 to 50
+     - proved by ``tce_xform_exp``
+   * - ``tce_xform``, input exponent of a block
+     - -33 to 39
+     - simulation only. The engine takes the exponent from the tag. An
+       inverse block's exponent is e_F, in range by ``tce_refill_exp``, and a
+       forward block's is e_h as the sequencer stored it, whose path is not
+       proved.
+   * - ``tce_refill_forward``, window feed exponent
+     - e_h, -33 to 39
+     - simulation only. The unit passes e_h from the job unchanged.
+   * - ``tce_out``, exponent of a link while its tones are sent
+     - e_W, -51 to 50
+     - simulation only. The unit reads e_W from the sequencer's link
+       records, and the output conversion is proved for every 8-bit
+       exponent in any case.
+
+The bound on A(r) that the refill run assumes comes from ``tce_ingest``,
+which keeps the largest 12-bit magnitude of the antenna's samples, so it
+cannot exceed 2048. That is argued from the width and not proved.
 
 Results
 ~~~~~~~

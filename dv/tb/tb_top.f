@@ -8,4 +8,6 @@ dv/tb/tce_tb_scoreboard.sv
 dv/tb/tce_tb_sva.sv
 dv/tb/tce_tb_progress.sv
 dv/tb/tce_tb_out_convert.sv
+dv/tb/tce_tb_xform_exp.sv
+dv/tb/tce_tb_refill_exp.sv
 dv/tb/tb_top.sv
