@@ -34,7 +34,6 @@ module tce_ingest_formal
   // Banks
   bank_state_e [NUM_BANKS-1:0]       bank_state;
   logic        [NUM_BANKS-1:0][15:0] bank_seq;
-  logic        [         15:0]       next_seq;
   logic                              queued_valid;
   bank_t                             queued_bank;
   logic                              ready_valid;
@@ -42,6 +41,11 @@ module tce_ingest_formal
   bank_t                             process_bank;
   bank_t                             drain_bank;
   cfg_t        [NUM_BANKS-1:0]       bank_cfg_r;
+  logic        [NUM_BANKS-1:0]       is_ingest;
+  logic                              checking;
+  logic                              ingest_legal;
+  logic                              process_legal;
+  logic                              drain_legal;
 
   // Ingest outputs
   logic                              s_axis_tready;
@@ -96,7 +100,9 @@ module tce_ingest_formal
       .o_stray        ()
   );
 
-  tce_mem_banks u_banks (
+  tce_formal_banks #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_banks (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_claim        (claim),
@@ -111,13 +117,22 @@ module tce_ingest_formal
       .i_release      (i_release),
       .o_bank_state   (bank_state),
       .o_bank_seq     (bank_seq),
-      .o_next_seq     (next_seq),
       .o_queued_valid (queued_valid),
       .o_queued_bank  (queued_bank),
       .o_ready_valid  (ready_valid),
       .o_ready_bank   (ready_bank),
       .o_process_bank (process_bank),
-      .o_drain_bank   (drain_bank)
+      .o_drain_bank   (drain_bank),
+      .o_ingest       (is_ingest),
+      .o_queued       (),
+      .o_process      (),
+      .o_ready        (),
+      .o_drain        (),
+      .o_started      (),
+      .o_checking     (checking),
+      .o_ingest_legal (ingest_legal),
+      .o_process_legal(process_legal),
+      .o_drain_legal  (drain_legal)
   );
 
   // Bank configuration, committed at the claim as the register block does
@@ -129,41 +144,9 @@ module tce_ingest_formal
     end
   end
 
-  // Reset in the first cycle, from an arbitrary state
-  logic started_r = 1'b0;
-  logic checking_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r  <= 1'b1;
-    checking_r <= started_r && i_rst_n;
-  end
-
-  always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
-  end
-
   // Sequencer and output, as the bank proof allows them
-  logic [NUM_BANKS-1:0] is_process;
-  logic [NUM_BANKS-1:0] is_drain;
-  logic [NUM_BANKS-1:0] is_ingest;
-
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      is_ingest[b]  = bank_state[b] == BANK_INGEST;
-      is_process[b] = bank_state[b] == BANK_PROCESS;
-      is_drain[b]   = bank_state[b] == BANK_DRAIN;
-    end
-  end
-
-  always_comb begin
-    if (i_rst_n) begin
-      assume (!i_process_start || (queued_valid && is_process == '0));
-      assume (!i_process_done || is_process != '0);
-      assume (!i_drain_start || (ready_valid && is_drain == '0));
-      assume (!i_release || is_drain != '0);
-    end
+    assume (process_legal && drain_legal);
   end
 
   // Beat as ingest sees it, one cycle after the handshake
@@ -298,13 +281,9 @@ module tce_ingest_formal
 
   // Guarantees
   always_ff @(posedge i_clk) begin
-    if (checking_r && i_rst_n) begin
+    if (checking && i_rst_n) begin
       // Pulses the bank proof assumes
-      assert (!claim || bank_state[claim_bank] == BANK_FREE
-              || (is_ingest[claim_bank] && abort && abort_bank == claim_bank));
-      assert (!abort || is_ingest[abort_bank]);
-      assert (!queue || (is_ingest[queue_bank] && !(abort && abort_bank == queue_bank)
-              && !(claim && claim_bank == queue_bank)));
+      assert (ingest_legal);
       assert (!raw_we || is_ingest[raw_bank]);
 
       // A claim answers a start of packet

@@ -29,15 +29,25 @@ module tce_mem_banks_formal
 
   bank_state_e [NUM_BANKS-1:0]       bank_state;
   logic        [NUM_BANKS-1:0][15:0] bank_seq;
-  logic        [         15:0]       next_seq;
   logic                              queued_valid;
   bank_t                             queued_bank;
   logic                              ready_valid;
   bank_t                             ready_bank;
   bank_t                             process_bank;
   bank_t                             drain_bank;
+  logic        [NUM_BANKS-1:0]       is_ingest;
+  logic        [NUM_BANKS-1:0]       is_queued;
+  logic        [NUM_BANKS-1:0]       is_process;
+  logic        [NUM_BANKS-1:0]       is_ready;
+  logic        [NUM_BANKS-1:0]       is_drain;
+  logic                              checking;
+  logic                              ingest_legal;
+  logic                              process_legal;
+  logic                              drain_legal;
 
-  tce_mem_banks u_banks (
+  tce_formal_banks #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_banks (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_claim        (i_claim),
@@ -52,60 +62,27 @@ module tce_mem_banks_formal
       .i_release      (i_release),
       .o_bank_state   (bank_state),
       .o_bank_seq     (bank_seq),
-      .o_next_seq     (next_seq),
       .o_queued_valid (queued_valid),
       .o_queued_bank  (queued_bank),
       .o_ready_valid  (ready_valid),
       .o_ready_bank   (ready_bank),
       .o_process_bank (process_bank),
-      .o_drain_bank   (drain_bank)
+      .o_drain_bank   (drain_bank),
+      .o_ingest       (is_ingest),
+      .o_queued       (is_queued),
+      .o_process      (is_process),
+      .o_ready        (is_ready),
+      .o_drain        (is_drain),
+      .o_started      (),
+      .o_checking     (checking),
+      .o_ingest_legal (ingest_legal),
+      .o_process_legal(process_legal),
+      .o_drain_legal  (drain_legal)
   );
 
-  // Reset in the first cycle, from an arbitrary state
-  logic started_r = 1'b0;
-  logic checking_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r  <= 1'b1;
-    checking_r <= started_r && i_rst_n;
-  end
-
+  // Every unit sends only legal pulses
   always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
-  end
-
-  // State summaries
-  logic [NUM_BANKS-1:0] is_ingest;
-  logic [NUM_BANKS-1:0] is_queued;
-  logic [NUM_BANKS-1:0] is_process;
-  logic [NUM_BANKS-1:0] is_ready;
-  logic [NUM_BANKS-1:0] is_drain;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      is_ingest[b]  = bank_state[b] == BANK_INGEST;
-      is_queued[b]  = bank_state[b] == BANK_QUEUED;
-      is_process[b] = bank_state[b] == BANK_PROCESS;
-      is_ready[b]   = bank_state[b] == BANK_READY;
-      is_drain[b]   = bank_state[b] == BANK_DRAIN;
-    end
-  end
-
-  // Legal pulses
-  always_comb begin
-    if (i_rst_n) begin
-      assume (!i_claim || bank_state[i_claim_bank] == BANK_FREE
-              || (is_ingest[i_claim_bank] && i_abort && i_abort_bank == i_claim_bank));
-      assume (!i_abort || is_ingest[i_abort_bank]);
-      assume (!i_queue || (is_ingest[i_queue_bank] && !(i_abort && i_abort_bank == i_queue_bank)
-              && !(i_claim && i_claim_bank == i_queue_bank)));
-      assume (!i_process_start || (queued_valid && is_process == '0));
-      assume (!i_process_done || is_process != '0);
-      assume (!i_drain_start || (ready_valid && is_drain == '0));
-      assume (!i_release || is_drain != '0);
-    end
+    assume (ingest_legal && process_legal && drain_legal);
   end
 
   // Fair environment. Ingest ends a packet within INGEST_MAX cycles, and seq
@@ -172,7 +149,7 @@ module tce_mem_banks_formal
 
   // Ownership and progress
   always_ff @(posedge i_clk) begin
-    if (checking_r && i_rst_n) begin
+    if (checking && i_rst_n) begin
       assert ((is_process & (is_process - 1'b1)) == '0);
       assert ((is_drain & (is_drain - 1'b1)) == '0);
       assert (is_process == '0 || is_process[process_bank]);

@@ -60,32 +60,38 @@ module tce_out_formal
   localparam int WAIT_W = 5;
 
   // Banks
-  bank_state_e [NUM_BANKS-1:0]       bank_state;
-  logic        [NUM_BANKS-1:0][15:0] bank_seq;
-  logic        [         15:0]       next_seq;
-  logic                              queued_valid;
-  bank_t                             queued_bank;
-  logic                              ready_valid;
-  bank_t                             ready_bank;
-  bank_t                             process_bank;
-  bank_t                             drain_bank;
-  cfg_t        [NUM_BANKS-1:0]       bank_cfg_r;
-  tone_map_t   [NUM_BANKS-1:0]       bank_tone_map_r;
+  bank_state_e  [NUM_BANKS-1:0]            bank_state;
+  logic         [NUM_BANKS-1:0][     15:0] bank_seq;
+  logic                                    queued_valid;
+  bank_t                                   queued_bank;
+  logic                                    ready_valid;
+  bank_t                                   ready_bank;
+  bank_t                                   process_bank;
+  bank_t                                   drain_bank;
+  cfg_t         [NUM_BANKS-1:0]            bank_cfg_r;
+  tone_map_t    [NUM_BANKS-1:0]            bank_tone_map_r;
+  logic         [NUM_BANKS-1:0]            is_process;
+  logic         [NUM_BANKS-1:0]            is_drain;
+  logic                                    started_r;
+  logic                                    checking_r;
+  logic                                    ingest_legal;
+  logic                                    process_legal;
+  logic                                    drain_legal;
 
   // Link records as the sequencer leaves them, written only in PROCESS
   link_result_t [NUM_BANKS-1:0][LINKS-1:0] bank_result_r;
   link_result_t [NUM_BANKS-1:0][LINKS-1:0] link_result;
 
   // Output
-  logic                              drain_start;
-  logic        [         15:0]       pkt_out_sat;
-  logic                              release_bank;
-  logic                              tvalid;
-  logic        [M_TDATA_W-1:0]       tdata;
-  logic        [M_TUSER_W-1:0]       tuser;
-  logic        [          7:0]       est_addr;
-  word_t       [          3:0]       est_data;
-  logic                              tlast;
+  logic                                    drain_start;
+  logic         [         15:0]            pkt_out_sat;
+  logic                                    release_bank;
+  logic                                    tvalid;
+  logic         [M_TDATA_W-1:0]            tdata;
+  logic         [M_TUSER_W-1:0]            tuser;
+  logic         [          7:0]            est_addr;
+  word_t        [          3:0]            est_data;
+  logic                                    tlast;
 
   // Read ahead of the harness with the same NUM_BANKS
   tce_out u_out (
@@ -117,7 +123,9 @@ module tce_out_formal
       .o_pkt_out_sat  (pkt_out_sat)
   );
 
-  tce_mem_banks u_banks (
+  tce_formal_banks #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_banks (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_claim        (i_claim),
@@ -132,53 +140,27 @@ module tce_out_formal
       .i_release      (release_bank),
       .o_bank_state   (bank_state),
       .o_bank_seq     (bank_seq),
-      .o_next_seq     (next_seq),
       .o_queued_valid (queued_valid),
       .o_queued_bank  (queued_bank),
       .o_ready_valid  (ready_valid),
       .o_ready_bank   (ready_bank),
       .o_process_bank (process_bank),
-      .o_drain_bank   (drain_bank)
+      .o_drain_bank   (drain_bank),
+      .o_ingest       (),
+      .o_queued       (),
+      .o_process      (is_process),
+      .o_ready        (),
+      .o_drain        (is_drain),
+      .o_started      (started_r),
+      .o_checking     (checking_r),
+      .o_ingest_legal (ingest_legal),
+      .o_process_legal(process_legal),
+      .o_drain_legal  (drain_legal)
   );
 
-  // Reset in the first cycle, from an arbitrary state
-  logic started_r = 1'b0;
-  logic checking_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r  <= 1'b1;
-    checking_r <= started_r && i_rst_n;
-  end
-
-  always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
-  end
-
   // Ingest and sequencer, as the bank proof allows them
-  logic [NUM_BANKS-1:0] is_ingest;
-  logic [NUM_BANKS-1:0] is_process;
-  logic [NUM_BANKS-1:0] is_drain;
-
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      is_ingest[b]  = bank_state[b] == BANK_INGEST;
-      is_process[b] = bank_state[b] == BANK_PROCESS;
-      is_drain[b]   = bank_state[b] == BANK_DRAIN;
-    end
-  end
-
-  always_comb begin
-    if (i_rst_n) begin
-      assume (!i_claim || bank_state[i_claim_bank] == BANK_FREE
-            || (is_ingest[i_claim_bank] && i_abort && i_abort_bank == i_claim_bank));
-      assume (!i_abort || is_ingest[i_abort_bank]);
-      assume (!i_queue || (is_ingest[i_queue_bank] && !(i_abort && i_abort_bank == i_queue_bank)
-            && !(i_claim && i_claim_bank == i_queue_bank)));
-      assume (!i_process_start || (queued_valid && is_process == '0));
-      assume (!i_process_done || is_process != '0);
-    end
+    assume (ingest_legal && process_legal);
     assume (i_cfg.n_log == '0);
   end
 
@@ -605,8 +587,7 @@ module tce_out_formal
   always_comb begin
     for (int m = 0; m < 4; m++) begin
       for (int t = 0; t < LANES; t++) begin
-        est_data[m][t].i = SAMPLES ? 16'({est_addr_d2_r, 3'(t)}) ^ key_i_r :
-            i_est_rd_data[m][t].i;
+        est_data[m][t].i = SAMPLES ? 16'({est_addr_d2_r, 3'(t)}) ^ key_i_r : i_est_rd_data[m][t].i;
         est_data[m][t].q = SAMPLES ? 16'(m) ^ key_q_r : i_est_rd_data[m][t].q;
       end
     end
@@ -640,27 +621,27 @@ module tce_out_formal
   link_result_t [LINKS-1:0] drain_result;
   scale_t drain_scale;
 
-  assign drain_links = links_of(bank_cfg_r[u_out.bank_r]);
+  assign drain_links  = links_of(bank_cfg_r[u_out.bank_r]);
   assign drain_result = link_result[u_out.bank_r];
-  assign drain_scale = bank_cfg_r[u_out.bank_r].out_scale;
+  assign drain_scale  = bank_cfg_r[u_out.bank_r].out_scale;
 
   // Expected beat at the round stage, from copies of the tone select stage's
   // samples and of their links' records. What the round stage gives is
   // carried with the beat to the output register and into the FIFO slot it
   // takes.
-  cplx_t        [3:0]                   round_sample_r;
-  exp_t         [3:0]                   round_exp_r;
-  logic         [3:0]                   round_on_r;
-  scale_t                               round_scale_r;
-  logic                                 round_data_beat;
-  logic [SAT_W-1:0]                     round_sat;
-  logic [M_TDATA_W-1:0]                 round_data;
-  logic                                 entry_data_beat_r;
-  logic [SAT_W-1:0]                     entry_sat_r;
-  logic [M_TDATA_W-1:0]                 entry_data_r;
-  logic [M_TUSER_W-1:0]                 entry_user_r;
-  logic [FIFO_DEPTH-1:0][M_TDATA_W-1:0] shadow_data_r;
-  logic [FIFO_DEPTH-1:0][M_TUSER_W-1:0] shadow_user_r;
+  cplx_t  [           3:0]                round_sample_r;
+  exp_t   [           3:0]                round_exp_r;
+  logic   [           3:0]                round_on_r;
+  scale_t                                 round_scale_r;
+  logic                                   round_data_beat;
+  logic   [     SAT_W-1:0]                round_sat;
+  logic   [ M_TDATA_W-1:0]                round_data;
+  logic                                   entry_data_beat_r;
+  logic   [     SAT_W-1:0]                entry_sat_r;
+  logic   [ M_TDATA_W-1:0]                entry_data_r;
+  logic   [ M_TUSER_W-1:0]                entry_user_r;
+  logic   [FIFO_DEPTH-1:0][M_TDATA_W-1:0] shadow_data_r;
+  logic   [FIFO_DEPTH-1:0][M_TUSER_W-1:0] shadow_user_r;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 4; i++) begin
@@ -734,7 +715,9 @@ module tce_out_formal
     if (u_out.read_pipe_r[2].valid && !u_out.read_pipe_r[2].header) begin
       for (int l = 0; l < LINKS; l++) begin
         if (u_out.link_zero_r[l] != (!(5'(l) < drain_links) || drain_result[l].flags.no_tones)
-            || u_out.link_shift_r[l] != shift_code(drain_result[l].exponent, drain_scale)) begin
+            || u_out.link_shift_r[l] != shift_code(
+                drain_result[l].exponent, drain_scale
+            )) begin
           round_hold = 1'b0;
         end
       end
@@ -749,8 +732,9 @@ module tce_out_formal
                 u_out.sample_beat_r.index, u_out.sample_beat_r.tone, i, key_i_r, key_q_r
             ) || u_out.sample_zero_r[i] != (!link_on(
                 drain_links, u_out.sample_beat_r.index, i
-            ) || link.flags.no_tones)
-            || u_out.sample_shift_r[i] != shift_code(link.exponent, drain_scale)) begin
+            ) || link.flags.no_tones) || u_out.sample_shift_r[i] != shift_code(
+                link.exponent, drain_scale
+            )) begin
           round_hold = 1'b0;
         end
       end
@@ -768,8 +752,7 @@ module tce_out_formal
   // the round stage gave, and the count covers every beat the FIFO took
   always_comb begin
     data_hold = 1'b1;
-    if (u_out.start_r && (u_out.state_r != OUT_HEADER || credit != '0 || written_sat_r != '0))
-    begin
+    if (u_out.start_r && (u_out.state_r != OUT_HEADER || credit != '0 || written_sat_r != '0)) begin
       data_hold = 1'b0;
     end
 
@@ -881,8 +864,7 @@ module tce_out_formal
     always_ff @(posedge i_clk) begin
       if (checking_r && i_rst_n) begin
         // Pulses the bank proof assumes
-        assert (!drain_start || (ready_valid && is_drain == '0));
-        assert (!release_bank || is_drain != '0);
+        assert (drain_legal);
         assert (draining_r == (is_drain != '0));
         assert (release_bank == (pop && tlast));
 

@@ -79,21 +79,9 @@ module tce_seq_formal
     $error("tce_seq_formal: WINDOW does not cover the neighbour figures");
   end
 
-  // Reset in the first cycle, from an arbitrary state
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
   // Banks
   bank_state_e [NUM_BANKS-1:0]       bank_state;
   logic        [NUM_BANKS-1:0][15:0] bank_seq;
-  logic        [         15:0]       next_seq;
   logic                              queued_valid;
   bank_t                             queued_bank;
   logic                              ready_valid;
@@ -102,10 +90,16 @@ module tce_seq_formal
   bank_t                             drain_bank;
   logic                              process_start;
   logic                              process_done;
+  logic        [NUM_BANKS-1:0]       is_process;
+  logic                              started_r;
+  logic                              ingest_legal;
+  logic                              drain_legal;
 
   // Both units run with their default parameters, two banks and excision
   // built in
-  tce_mem_banks u_banks (
+  tce_formal_banks #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_banks (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_claim        (i_claim),
@@ -120,40 +114,29 @@ module tce_seq_formal
       .i_release      (i_release),
       .o_bank_state   (bank_state),
       .o_bank_seq     (bank_seq),
-      .o_next_seq     (next_seq),
       .o_queued_valid (queued_valid),
       .o_queued_bank  (queued_bank),
       .o_ready_valid  (ready_valid),
       .o_ready_bank   (ready_bank),
       .o_process_bank (process_bank),
-      .o_drain_bank   (drain_bank)
+      .o_drain_bank   (drain_bank),
+      .o_ingest       (),
+      .o_queued       (),
+      .o_process      (is_process),
+      .o_ready        (),
+      .o_drain        (),
+      .o_started      (started_r),
+      .o_checking     (),
+      .o_ingest_legal (ingest_legal),
+      .o_process_legal(),
+      .o_drain_legal  (drain_legal)
   );
-
-  logic [NUM_BANKS-1:0] is_ingest;
-  logic [NUM_BANKS-1:0] is_process;
-  logic [NUM_BANKS-1:0] is_drain;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      is_ingest[b]  = bank_state[b] == BANK_INGEST;
-      is_process[b] = bank_state[b] == BANK_PROCESS;
-      is_drain[b]   = bank_state[b] == BANK_DRAIN;
-    end
-  end
 
   // Legal ingest and output pulses. Ingest may claim, abort or queue the
   // other bank at any time, which covers an abort between two training
   // symbols while a bank is processing.
   always_comb begin
-    if (i_rst_n) begin
-      assume (!i_claim || bank_state[i_claim_bank] == BANK_FREE
-              || (is_ingest[i_claim_bank] && i_abort && i_abort_bank == i_claim_bank));
-      assume (!i_abort || is_ingest[i_abort_bank]);
-      assume (!i_queue || (is_ingest[i_queue_bank] && !(i_abort && i_abort_bank == i_queue_bank)
-              && !(i_claim && i_claim_bank == i_queue_bank)));
-      assume (!i_drain_start || (ready_valid && is_drain == '0));
-      assume (!i_release || is_drain != '0);
-    end
+    assume (ingest_legal && drain_legal);
   end
 
   // Proved configurations: N = 64, 1x1 or 2x2, one or two iterations, any

@@ -30,13 +30,13 @@ module tce_xform_exp_formal
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  logic [WORD_W-1:0] pos_r;
-  logic [WORD_W-1:0] words_mask;
-  logic              block_start;
-  logic              out_valid;
-  logic              out_first;
-  xform_tag_t        out_tag;
-  exp_t              out_exp;
+  logic       [WORD_W-1:0] pos_r;
+  logic       [WORD_W-1:0] words_mask;
+  logic                    block_start;
+  logic                    out_valid;
+  logic                    out_first;
+  xform_tag_t              out_tag;
+  exp_t                    out_exp;
 
   tce_xform_reorder u_reorder (
       .i_clk        (i_clk),
@@ -89,8 +89,9 @@ module tce_xform_exp_formal
   end
 
   // Inputs: the tag of the block completing is in the engine's input range
-  assign o_inputs_ok = (started_r ? i_n_log == n_log_r : !i_rst_n)
-      && (!block_start || tag_in_range(i_block_tag, i_n_log));
+  assign o_inputs_ok = (started_r ? i_n_log == n_log_r : !i_rst_n) && (!block_start || tag_in_range(
+      i_block_tag, i_n_log
+  ));
 
   // Lemma: the read counter stays inside the block while reading, and while a
   // block is read out the held exponent base belongs to the held tag
@@ -99,8 +100,11 @@ module tce_xform_exp_formal
         && u_reorder.shift_r >= SHIFT_MIN && u_reorder.shift_r <= SHIFT_MAX);
     if (started_r && (u_reorder.read_active_r || u_reorder.stage1_valid_r
                       || u_reorder.stage2_valid_r)
-        && (SUM_W'(u_reorder.base_exp_r) != base_of(u_reorder.read_tag_r, i_n_log)
-            || !tag_in_range(u_reorder.read_tag_r, i_n_log))) begin
+        && (SUM_W'(u_reorder.base_exp_r) != base_of(
+            u_reorder.read_tag_r, i_n_log
+        ) || !tag_in_range(
+            u_reorder.read_tag_r, i_n_log
+        ))) begin
       o_lemma_ok = 1'b0;
     end
   end
