@@ -469,10 +469,11 @@ immediate assertions only, so each property is written in its harness as an
 assertion over counters and flags, and the same property runs as concurrent
 SVA in every top-level simulation (see below).
 
-The units are proved against the bank state machine itself. The ingest and
-output harnesses instantiate ``tce_mem_banks`` next to the unit and drive the
-other transitions from free inputs, restricted to the pulses that the bank
-proof allows. The bank proof in turn assumes that each unit sends only those
+The units are proved against the bank state machine itself. The ingest,
+output and sequencer harnesses instantiate ``tce_mem_banks`` next to the unit,
+through ``formal/tce_formal_banks.sv``, which also holds the first-cycle reset
+and the pulses that the bank proof allows, and drive the other transitions
+from free inputs restricted to those pulses. The bank proof in turn assumes that each unit sends only those
 pulses and finishes its stage in bounded time. The table shows where each of
 those assumptions is proved.
 
@@ -537,11 +538,11 @@ a tone takes one to four beats. The harness predicts the packet from the
 draining bank's tone map: six header beats with indices 0 to 5, then every
 used tone in increasing order, each in B beats j = 0 to B - 1, with TLAST on
 the last beat only, or on header beat 5 when no tone is used. The work is
-split into six runs, all by k-induction with Yices. Three prove lemmas about
-the unit's own state. The place, walker and data runs assume the pipeline
-lemmas, and the order and stream runs assume all three, so no run relies on
-its own result. The lemmas read registers only, so they are proved and assumed in
-every cycle after the first reset.
+split into seven runs, all by k-induction with Yices. Three prove lemmas about
+the unit's own state. The place, walker, round and data runs assume the
+pipeline lemmas, and the order and stream runs assume all three, so no run
+relies on its own result. The lemmas read registers only, so they are proved
+and assumed in every cycle after the first reset.
 
 .. list-table::
    :header-rows: 1
@@ -623,10 +624,15 @@ Planted faults in copies of ``tce_out`` check that these runs can fail: a
 credit limit one too high, a FIFO read pointer that also moves on a stall, a
 walker that repeats a tone in place of the next, TLAST one tone early, a
 tone select one stage late, an estimate address one stage late, and link
-controls taken from the wrong beat. Each left one of the six runs unproved
-(the lemma, walker, order or data run), so ``make formal`` would fail on
-each. With ``CLOSE_MAX`` set to 6, the ``tce_ingest`` proof fails with a
-counterexample.
+controls taken from the wrong beat. Each left one of the runs unproved (the
+lemma, walker, order or sample run), so ``make formal`` would fail on each.
+These faults were run when the sample check was one run with every exponent
+at zero. Against the two sample runs of today, four more faults were run:
+truncation in place of rounding, a saturation count that looks at I only, a
+shift clamped at 15 in place of 16 (so -1 * 2^16 leaves unsaturated as
+-32768), all left ``tce_out_round`` unproved, and a count of saturated beats
+in place of samples left ``tce_out_data`` unproved. With ``CLOSE_MAX`` set
+to 6, the ``tce_ingest`` proof fails with a counterexample.
 
 Sequencer
 ~~~~~~~~~
@@ -695,10 +701,28 @@ four iterations, the one-bank build, the contents of jobs and results, and
 the inside of refill, the engine and tapdet, whose contracts are checked in
 simulation only. The window rule is argued from those contracts, and
 ``a_answer_window`` in ``tce_seq`` checks it in every case. The bank proof
-keeps its own abstract bounds (8 cycles for ingest and processing), because
-a counter that reaches the proved figure of 8,990 cycles does not converge
-under ``abc pdr``. The chain from the unit bounds to the bank bound is
-therefore argued, not one proof.
+keeps its own abstract bounds (8 cycles for ingest and processing), and the
+chain from the unit bounds to the bank bound is argued, not one proof, for
+three reasons:
+
+* The bank proof counts from the claim, and ingest has no bound from the
+  claim, only from the end of its packet (7 cycles). That end is known only to
+  the ingest harness, which keeps its own view of the input packet, so the
+  bank proof would have to carry that view and the ingest proof with it.
+* The PROCESS figure of 8,990 cycles needs a 14-bit counter. Under ``abc
+  pdr``, which finds the bank proof's invariants itself, such a counter does
+  not converge. Under k-induction the progress property is not inductive
+  without lemmas that tie the ages of the two banks together (a QUEUED bank
+  waits at most for the start and the processing of the other), and those
+  lemmas are not written.
+* The drain bound depends on the sink and on the packet's size, and a READY
+  bank already counts as done in the bank proof, so it does not enter.
+
+With the real figures the argued bound from the end of the input packet to
+READY is 7 + 1 + 2 * (4 + 8,990) + 2 = 17,998 cycles at N = 64, 2x2 and two
+iterations, when the other bank is QUEUED ahead of it. This follows the
+bank proof's own formula (ingest, then the start and processing of each
+bank in turn) with the unit figures in place of its abstract bounds.
 
 In simulation, ``dv/tb/tce_tb_progress.sv`` checks in every top-level case
 that a claimed bank reaches FREE or READY, a PROCESS bank READY, and a READY
@@ -845,7 +869,10 @@ Properties in simulation
 The same properties run as concurrent SVA in ``dv/tb/tce_tb_sva.sv``, bound
 into ``tce_top`` in every top-level case of every build, and each failure
 counts in the closing line. They watch the ports and the bank signals inside
-``tce_top``, and they use the same bounds as the proofs.
+``tce_top``, and they use the same bounds as the proofs. The conversion and
+exponent properties are bound into the units that form them
+(``dv/tb/tce_tb_out_convert.sv``, ``dv/tb/tce_tb_xform_exp.sv`` and
+``dv/tb/tce_tb_refill_exp.sv``), and a failure stops the case.
 
 .. list-table::
    :header-rows: 1
@@ -881,6 +908,19 @@ counts in the closing line. They watch the ports and the bank signals inside
        7 + 4 * P cycles of the drain start
      - while the sink has had TREADY high at least once in every 4 cycles
        since the drain start
+   * - ``a_out_convert``, ``a_out_sat_count``
+     - each data beat at the round stage is the output conversion, with the
+       reference of the proofs, of the samples the tone select took from the
+       estimate memory, and the packet's saturated-sample count at the TLAST
+       handshake is the number of those samples whose I or Q saturates
+     - always
+   * - ``a_xform_exp_formula``
+     - every transform block leaves at e_in + h + sh - 4, less n for the
+       inverse, with sh from -15 to 6
+     - always
+   * - ``a_feed_iteration``
+     - e_F and e_X are at most 13 i - 15 in iteration i
+     - always
 
 ``a_ingest_close`` needs no arming of its own, because the testbench's view
 ends a packet only at an event (a beat or the idle limit). With

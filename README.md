@@ -78,7 +78,7 @@ is missing and calls exactly this command. Other targets:
 | `make pnr` | the OpenROAD flow to routing |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
-| `make formal` | SymbiYosys proofs of the bank state machine, ingest progress and bank pulses, and output order, transport and drain progress |
+| `make formal` | SymbiYosys proofs of the bank state machine, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress and the block exponents |
 | `make coverage` | line and branch coverage of every test, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
 
@@ -193,18 +193,19 @@ feature or check not yet built.
 - The bank proof keeps abstract stage bounds of 8 cycles. The unit proofs
   give the real figures (ingest within 7 cycles of the end of its packet,
   PROCESS within 8,990 cycles at 2x2 with two iterations, the drain within 7
-  + 4 P cycles), and the chain between them is argued, not one proof.
+  + 4 P cycles), and the chain between them is argued, not one proof. The
+  bank proof counts from the claim, which ingest does not bound, and a
+  counter of 8,990 cycles does not converge under `abc pdr` (see the
+  verification document, "Sequencer").
 - The sequencer proof covers N = 64, 1x1 and 2x2, one or two iterations and
   two banks. The output proofs run at N = 64 and two banks. Larger N, more
   links, three or four iterations and the `NUM_BANKS = 1` build are covered
   by simulation alone, including the same properties as concurrent SVA.
-- The formal proofs of `tce_out` check that each data beat carries the
-  samples of its own tone, beat and links, with every exponent and the
-  output scale at zero. The shift, rounding and saturation are checked
-  against the model by the scoreboard only.
 - The refill contract bounds (feed gap and excision gap) come from queue
   depths and the largest waits seen in simulation, not from a proof of refill.
-- The block exponent ranges are worst-case bounds from the number formats,
-  checked by assertions in simulation, not by a formal proof.
+- The block exponent proofs cover the units that form each exponent (e_LS,
+  e_F and e_X in refill, the engine's output exponent). The exponents that
+  the sequencer and refill only carry between units, and the bound on A(r)
+  from ingest, are checked by assertions in simulation only.
 - `make mutants` takes about 30 minutes at two jobs on a loaded machine, most
   of CI's half-hour aim.
