@@ -538,7 +538,9 @@ a tone takes one to four beats. The harness predicts the packet from the
 draining bank's tone map: six header beats with indices 0 to 5, then every
 used tone in increasing order, each in B beats j = 0 to B - 1, with TLAST on
 the last beat only, or on header beat 5 when no tone is used. The work is
-split into seven runs, all by k-induction with Yices. Three prove lemmas about
+split into seven runs, all by k-induction, the two sample runs with
+Bitwuzla (several times faster than Yices on them) and the others with
+Yices. Three prove lemmas about
 the unit's own state. The place, walker, round and data runs assume the
 pipeline lemmas, and the order and stream runs assume all three, so no run
 relies on its own result. The lemmas read registers only, so they are proved
@@ -807,9 +809,9 @@ Results
 ~~~~~~~
 
 These times were measured by ``make formal``, which runs the proofs one at a
-time and took 3 minutes 23 seconds in all on a machine shared with other
-jobs. The ``abc pdr`` times vary with the load, and ``tce_ingest`` has taken
-up to 90 s.
+time and took 4 minutes 29 seconds in all on a machine shared with other
+jobs (load average about 14 on 8 cores). The ``abc pdr`` times vary with the
+load, and ``tce_ingest`` has taken up to 90 s.
 
 .. list-table::
    :header-rows: 1
@@ -821,23 +823,23 @@ up to 90 s.
    * - ``tce_mem_banks``
      - abc pdr
      - pass
-     - 4 s
+     - 3 s
    * - ``tce_ingest``
      - abc pdr
      - pass
-     - 53 s
+     - 79 s
    * - ``tce_ingest_one_bank``
      - abc pdr
      - pass
-     - 32 s
+     - 24 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass
-     - 4 s
+     - 5 s
    * - ``tce_out_place``
      - k-induction, depth 6
      - pass
-     - 4 s
+     - 6 s
    * - ``tce_out_walker``
      - k-induction, depth 3
      - pass
@@ -849,19 +851,31 @@ up to 90 s.
    * - ``tce_out_stream``
      - k-induction, depth 6
      - pass
-     - 7 s
-   * - ``tce_out_data``
-     - k-induction, depth 6
+     - 9 s
+   * - ``tce_out_round``
+     - k-induction (Bitwuzla), depth 2
      - pass
-     - 6 s
+     - 21 s
+   * - ``tce_out_data``
+     - k-induction (Bitwuzla), depth 2
+     - pass
+     - 8 s
    * - ``tce_seq``
      - k-induction, depth 3
      - pass
-     - 29 s
+     - 40 s
    * - ``tce_seq_bound``
      - k-induction, depth 2
      - pass
-     - 34 s
+     - 47 s
+   * - ``tce_refill_exp``
+     - k-induction, depth 2
+     - pass
+     - under 1 s
+   * - ``tce_xform_exp``
+     - k-induction, depth 3
+     - pass
+     - 1 s
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~

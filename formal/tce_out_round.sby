@@ -4,7 +4,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions --top tce_mem_banks -G NUM_BANKS=2 tce_pkg.sv tce_mem_banks.sv

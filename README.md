@@ -128,7 +128,7 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), see known issues | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership, ingest progress, output order, samples, transport and drain progress, sequencer progress | proved, unbounded | all 11 proofs pass in 3 min 23 s | `make formal` |
+| Formal proofs: bank ownership, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, block exponents | proved, unbounded | all 14 proofs pass in 4 min 29 s | `make formal` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement | `make synth` |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed | `make netlist` (reset check) |
