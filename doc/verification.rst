@@ -491,6 +491,8 @@ those assumptions is proved.
      - ``tce_out_stream``
    * - process start and done, and the PROCESS bound
      - ``tce_seq`` and ``tce_seq_bound``
+   * - ingest queues its banks in claim order (``tce_bank_chain`` only)
+     - ``tce_ingest``
 
 Ingest
 ~~~~~~
@@ -521,6 +523,8 @@ decision reads them. The proof shows the following.
   that is, its packet has ended and it will be queued or aborted within 7
   cycles. The overlap that ``tce_mem_banks`` asserts on therefore comes only
   from those closing windows.
+* The bank of the last claim is never queued while the other bank is INGEST,
+  so banks are queued in claim order.
 
 A packet has Nsym * N / 2 beats, and without ``IDLE_LIMIT`` its source may
 pause without end, so the time from claim to QUEUED has no bound of its own.
@@ -703,28 +707,27 @@ four iterations, the one-bank build, the contents of jobs and results, and
 the inside of refill, the engine and tapdet, whose contracts are checked in
 simulation only. The window rule is argued from those contracts, and
 ``a_answer_window`` in ``tce_seq`` checks it in every case. The bank proof
-keeps its own abstract bounds (8 cycles for ingest and processing), and the
-chain from the unit bounds to the bank bound is argued, not one proof, for
-three reasons:
-
-* The bank proof counts from the claim, and ingest has no bound from the
-  claim, only from the end of its packet (7 cycles). That end is known only to
-  the ingest harness, which keeps its own view of the input packet, so the
-  bank proof would have to carry that view and the ingest proof with it.
-* The PROCESS figure of 8,990 cycles needs a 14-bit counter. Under ``abc
-  pdr``, which finds the bank proof's invariants itself, such a counter does
-  not converge. Under k-induction the progress property is not inductive
-  without lemmas that tie the ages of the two banks together (a QUEUED bank
-  waits at most for the start and the processing of the other), and those
-  lemmas are not written.
-* The drain bound depends on the sink and on the packet's size, and a READY
-  bank already counts as done in the bank proof, so it does not enter.
-
-With the real figures the argued bound from the end of the input packet to
-READY is 7 + 1 + 2 * (4 + 8,990) + 2 = 17,998 cycles at N = 64, 2x2 and two
-iterations, when the other bank is QUEUED ahead of it. This follows the
-bank proof's own formula (ingest, then the start and processing of each
-bank in turn) with the unit figures in place of its abstract bounds.
+keeps its own abstract bounds (8 cycles for ingest and processing) and counts
+from the claim. ``tce_bank_chain`` carries the unit figures instead. It runs
+the bank state machine with the end of each input packet as a free event, as
+the ingest harness sees it, and assumes what the unit proofs give: ingest
+closes the bank within 7 cycles of that end (``tce_ingest``), the sequencer
+starts the oldest QUEUED bank within 4 cycles once none is processing
+(``tce_seq``) and finishes it within 8,990 cycles (``tce_seq_bound``, N = 64,
+2x2, two iterations), and ingest queues its banks in claim order
+(``tce_ingest``, which asserts that the bank of the last claim is never
+queued while the other bank is INGEST). It proves by k-induction (depth 2)
+that every bank whose packet has ended is READY or FREE within 7 + 2 * (4 +
+8,990) = 17,995 cycles of that end. A hand-written bound on the cycles that
+each state still has to go (its own stage, the other bank's turn when that
+one goes first, then its own start and processing) makes the proof
+inductive. It ties the harness's copy of the last claim to the bank state
+machine's own, so, like the block exponent runs, it reads the RTL without its
+assertions and checks the conditions in a separate check module. The drain
+does not enter, because READY counts as done, and the drain bound depends on
+the sink and on the packet's size (see "Output"). The figure holds only for
+the configurations of the sequencer proof, and other sizes keep the argued
+chain.
 
 In simulation, ``dv/tb/tce_tb_progress.sv`` checks in every top-level case
 that a claimed bank reaches FREE or READY, a PROCESS bank READY, and a READY
@@ -809,9 +812,10 @@ Results
 ~~~~~~~
 
 These times were measured by ``make formal``, which runs the proofs one at a
-time and took 4 minutes 29 seconds in all on a machine shared with other
+time and took 5 minutes 16 seconds in all on a machine shared with other
 jobs (load average about 14 on 8 cores). The ``abc pdr`` times vary with the
-load, and ``tce_ingest`` has taken up to 90 s.
+load. ``tce_ingest`` took 79 s in an earlier run before the claim-order
+assertion was added, and between 117 s and 157 s with it.
 
 .. list-table::
    :header-rows: 1
@@ -823,27 +827,31 @@ load, and ``tce_ingest`` has taken up to 90 s.
    * - ``tce_mem_banks``
      - abc pdr
      - pass
-     - 3 s
+     - 2 s
+   * - ``tce_bank_chain``
+     - k-induction, depth 2
+     - pass
+     - 2 s
    * - ``tce_ingest``
      - abc pdr
      - pass
-     - 79 s
+     - 157 s
    * - ``tce_ingest_one_bank``
      - abc pdr
      - pass
-     - 24 s
+     - 21 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass
-     - 5 s
+     - 3 s
    * - ``tce_out_place``
      - k-induction, depth 6
      - pass
-     - 6 s
+     - 4 s
    * - ``tce_out_walker``
      - k-induction, depth 3
      - pass
-     - 8 s
+     - 5 s
    * - ``tce_out_order``
      - k-induction, depth 3
      - pass
@@ -851,23 +859,23 @@ load, and ``tce_ingest`` has taken up to 90 s.
    * - ``tce_out_stream``
      - k-induction, depth 6
      - pass
-     - 9 s
+     - 6 s
    * - ``tce_out_round``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 21 s
+     - 16 s
    * - ``tce_out_data``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 8 s
+     - 7 s
    * - ``tce_seq``
      - k-induction, depth 3
      - pass
-     - 40 s
+     - 37 s
    * - ``tce_seq_bound``
      - k-induction, depth 2
      - pass
-     - 47 s
+     - 38 s
    * - ``tce_refill_exp``
      - k-induction, depth 2
      - pass
@@ -904,6 +912,10 @@ exponent properties are bound into the units that form them
        packets are queued and never aborted, and a bank is INGEST exactly
        while its packet is open
      - always
+   * - ``a_ingest_queue_order``
+     - the bank of the last claim is never queued while the other bank is
+       INGEST
+     - with two banks
    * - ``a_ingest_bound``
      - a claimed bank leaves INGEST within (Nsym * N / 2 - 1) * L + 7 cycles
      - while ``IDLE_LIMIT`` is not zero (L = ``IDLE_LIMIT``), or while the

@@ -279,11 +279,23 @@ module tce_ingest_formal
     end
   end
 
+  // Bank of the last claim
+  bank_t newest_r;
+
+  always_ff @(posedge i_clk) begin
+    if (claim) begin
+      newest_r <= claim_bank;
+    end
+  end
+
   // Guarantees
   always_ff @(posedge i_clk) begin
     if (checking && i_rst_n) begin
-      // Pulses the bank proof assumes
+      // Pulses the bank proof assumes, and queues in claim order
       assert (ingest_legal);
+      if (NUM_BANKS == 2) begin
+        assert (!queue || queue_bank != newest_r || !is_ingest[!queue_bank]);
+      end
       assert (!raw_we || is_ingest[raw_bank]);
 
       // A claim answers a start of packet

@@ -300,6 +300,21 @@ module tce_tb_sva
     else fail("a_ingest_bound");
   end
 
+  // Banks are queued in claim order: the bank of the last claim is never
+  // queued while the other bank is INGEST
+  if (NUM_BANKS == 2) begin : g_queue_order
+    bank_t newest_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_claim) newest_r <= i_claim_bank;
+    end
+
+    a_ingest_queue_order :
+    assert property (@(posedge i_clk) disable iff (!armed || !i_rst_n)
+        i_queue && i_queue_bank == newest_r |-> i_bank_state[!i_queue_bank] != BANK_INGEST)
+    else fail("a_ingest_queue_order");
+  end
+
   // Output order and progress
   // The draining packet's handshakes are predicted from its bank's tone map.
   // With TREADY high at least once in every FAIR_WINDOW cycles, a beat

@@ -78,7 +78,7 @@ is missing and calls exactly this command. Other targets:
 | `make pnr` | the OpenROAD flow to routing |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
-| `make formal` | SymbiYosys proofs of the bank state machine, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress and the block exponents |
+| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress and the block exponents |
 | `make coverage` | line and branch coverage of every test, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
 
@@ -128,7 +128,7 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), see known issues | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, block exponents | proved, unbounded | all 14 proofs pass in 4 min 29 s | `make formal` |
+| Formal proofs: bank ownership and progress with the unit figures, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, block exponents | proved, unbounded | all 15 proofs pass in 5 min 16 s | `make formal` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement | `make synth` |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed | `make netlist` (reset check) |
@@ -190,13 +190,11 @@ feature or check not yet built.
   `make netlist` stays out of CI because synthesis alone takes most of CI's
   two hours. Icarus does not parse the package's struct-constant syntax, so
   it reads only the netlist.
-- The bank proof keeps abstract stage bounds of 8 cycles. The unit proofs
-  give the real figures (ingest within 7 cycles of the end of its packet,
-  PROCESS within 8,990 cycles at 2x2 with two iterations, the drain within 7
-  + 4 P cycles), and the chain between them is argued, not one proof. The
-  bank proof counts from the claim, which ingest does not bound, and a
-  counter of 8,990 cycles does not converge under `abc pdr` (see the
-  verification document, "Sequencer").
+- The bank chain proof carries the unit figures (ingest within 7 cycles of
+  the end of its packet, start within 4, PROCESS within 8,990 cycles) only
+  for the sequencer proof's configurations (N = 64, 2x2, two iterations).
+  For other sizes the chain from the unit bounds to the bank bound is
+  argued, not proved.
 - The sequencer proof covers N = 64, 1x1 and 2x2, one or two iterations and
   two banks. The output proofs run at N = 64 and two banks. Larger N, more
   links, three or four iterations and the `NUM_BANKS = 1` build are covered
