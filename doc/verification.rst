@@ -612,9 +612,10 @@ exponents and NO_TONES are free in each bank's records and change only while
 the bank is in PROCESS, and ``OUT_SCALE`` is free per packet, so the runs cover
 every 8-bit exponent (beyond the specified -51 to 50) and every value of S
 from -32 to 31. The reference conversion is written from the interface
-specification in ``dv/tb/tce_tb_convert_pkg.sv``, apart from the RTL, and a
-sweep of every exponent and scale against the formula, for ten mantissas
-including both limits, matched it. The RTL and the specification agree:
+specification in ``dv/tb/tce_tb_convert_pkg.sv``, apart from the RTL. It was
+compared once, by hand and outside any make target, with the formula
+evaluated in Python over every 8-bit exponent and every scale for ten
+mantissas including both limits, and matched it. The RTL and the specification agree:
 neither run found a case where they differ. Together with the stream run,
 which shows that every beat that enters the FIFO leaves exactly once, the
 count reported at the TLAST handshake is the number of samples of the packet
