@@ -542,12 +542,11 @@ a tone takes one to four beats. The harness predicts the packet from the
 draining bank's tone map: six header beats with indices 0 to 5, then every
 used tone in increasing order, each in B beats j = 0 to B - 1, with TLAST on
 the last beat only, or on header beat 5 when no tone is used. The work is
-split into seven runs, all by k-induction, the two sample runs with
-Bitwuzla (several times faster than Yices on them) and the others with
-Yices. Three prove lemmas about
-the unit's own state. The place, walker, round and data runs assume the
-pipeline lemmas, and the order and stream runs assume all three, so no run
-relies on its own result. The lemmas read registers only, so they are proved
+split into seven runs, all by k-induction. The two sample runs use
+Bitwuzla, which proves them several times faster than Yices, and the others
+use Yices. Three runs prove lemmas about the unit's own state. The place,
+walker, round and data runs assume the pipeline lemmas, and the order and
+stream runs assume all three, so no run relies on its own result. The lemmas read registers only, so they are proved
 and assumed in every cycle after the first reset.
 
 .. list-table::
@@ -615,8 +614,8 @@ from -32 to 31. The reference conversion is written from the interface
 specification in ``dv/tb/tce_tb_convert_pkg.sv``, apart from the RTL. It was
 compared once, by hand and outside any make target, with the formula
 evaluated in Python over every 8-bit exponent and every scale for ten
-mantissas including both limits, and matched it. The RTL and the specification agree:
-neither run found a case where they differ. Together with the stream run,
+mantissas including both limits, and matched it. The RTL and the
+specification agree, and neither run found a case where they differ. Together with the stream run,
 which shows that every beat that enters the FIFO leaves exactly once, the
 count reported at the TLAST handshake is the number of samples of the packet
 whose I or Q saturates.
@@ -963,3 +962,6 @@ A run of ``basic_4x4_n64`` and ``abort_truncated_idle`` with the ingest bound
 set to 6 and the first-beat bound set to 7 fired ``a_ingest_close``,
 ``a_ingest_queue`` and ``a_out_first_beat`` in both, so both bounds are
 reached in simulation.
+
+A run of ``basic_4x4_n64`` with the rounding offset taken out of the
+reference conversion fired ``a_out_convert``, so that check is live.
