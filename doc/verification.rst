@@ -725,9 +725,10 @@ inductive. It ties the harness's copy of the last claim to the bank state
 machine's own, so, like the block exponent runs, it reads the RTL without its
 assertions and checks the conditions in a separate check module. The drain
 does not enter, because READY counts as done, and the drain bound depends on
-the sink and on the packet's size (see "Output"). The figure holds only for
-the configurations of the sequencer proof, and other sizes keep the argued
-chain.
+the sink and on the packet's size (see "Output"). The figure holds for the
+configurations of the sequencer proof, whose largest gives the 8,990 cycles,
+and for two banks. Larger configurations and the one-bank build keep the
+argued chain.
 
 In simulation, ``dv/tb/tce_tb_progress.sv`` checks in every top-level case
 that a claimed bank reaches FREE or READY, a PROCESS bank READY, and a READY
@@ -805,14 +806,16 @@ simulation only.
        exponent in any case.
 
 The bound on A(r) that the refill run assumes comes from ``tce_ingest``,
-which keeps the largest 12-bit magnitude of the antenna's samples, so it
-cannot exceed 2048. That is argued from the width and not proved.
+which keeps the largest 12-bit magnitude of the antenna's samples in each
+bank's record. ``tce_ingest_max`` runs ``tce_ingest`` with every input and
+bank state free and proves by k-induction (depth 4) that A(r) of every bank
+and antenna stays at or below 2048.
 
 Results
 ~~~~~~~
 
 These times were measured by ``make formal``, which runs the proofs one at a
-time and took 5 minutes 16 seconds in all on a machine shared with other
+time and took 5 minutes 20 seconds in all on a machine shared with other
 jobs (load average about 14 on 8 cores). The ``abc pdr`` times vary with the
 load. ``tce_ingest`` took 79 s in an earlier run before the claim-order
 assertion was added, and between 117 s and 157 s with it.
@@ -827,7 +830,7 @@ assertion was added, and between 117 s and 157 s with it.
    * - ``tce_mem_banks``
      - abc pdr
      - pass
-     - 2 s
+     - 3 s
    * - ``tce_bank_chain``
      - k-induction, depth 2
      - pass
@@ -835,15 +838,19 @@ assertion was added, and between 117 s and 157 s with it.
    * - ``tce_ingest``
      - abc pdr
      - pass
-     - 157 s
+     - 125 s
    * - ``tce_ingest_one_bank``
      - abc pdr
      - pass
-     - 21 s
+     - 38 s
+   * - ``tce_ingest_max``
+     - k-induction, depth 4
+     - pass
+     - 12 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass
-     - 3 s
+     - 5 s
    * - ``tce_out_place``
      - k-induction, depth 6
      - pass
@@ -855,11 +862,11 @@ assertion was added, and between 117 s and 157 s with it.
    * - ``tce_out_order``
      - k-induction, depth 3
      - pass
-     - 5 s
+     - 4 s
    * - ``tce_out_stream``
      - k-induction, depth 6
      - pass
-     - 6 s
+     - 9 s
    * - ``tce_out_round``
      - k-induction (Bitwuzla), depth 2
      - pass
@@ -867,15 +874,15 @@ assertion was added, and between 117 s and 157 s with it.
    * - ``tce_out_data``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 7 s
+     - 8 s
    * - ``tce_seq``
      - k-induction, depth 3
      - pass
-     - 37 s
+     - 36 s
    * - ``tce_seq_bound``
      - k-induction, depth 2
      - pass
-     - 38 s
+     - 39 s
    * - ``tce_refill_exp``
      - k-induction, depth 2
      - pass
@@ -893,8 +900,9 @@ into ``tce_top`` in every top-level case of every build, and each failure
 counts in the closing line. They watch the ports and the bank signals inside
 ``tce_top``, and they use the same bounds as the proofs. The conversion and
 exponent properties are bound into the units that form them
-(``dv/tb/tce_tb_out_convert.sv``, ``dv/tb/tce_tb_xform_exp.sv`` and
-``dv/tb/tce_tb_refill_exp.sv``), and a failure stops the case.
+(``dv/tb/tce_tb_out_convert.sv``, ``dv/tb/tce_tb_xform_exp.sv``,
+``dv/tb/tce_tb_refill_exp.sv`` and ``dv/tb/tce_tb_ingest_max.sv``), and a
+failure stops the case.
 
 .. list-table::
    :header-rows: 1
@@ -946,6 +954,9 @@ exponent properties are bound into the units that form them
      - always
    * - ``a_feed_iteration``
      - e_F and e_X are at most 13 i - 15 in iteration i
+     - always
+   * - ``a_antenna_max``
+     - A(r) of every bank record is at most 2048
      - always
 
 ``a_ingest_close`` needs no arming of its own, because the testbench's view

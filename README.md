@@ -128,7 +128,7 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), see known issues | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership and progress with the unit figures, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, block exponents | proved, unbounded | all 15 proofs pass in 5 min 16 s | `make formal` |
+| Formal proofs: bank ownership and progress with the unit figures, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, block exponents | proved, unbounded | all 16 proofs pass in 5 min 20 s | `make formal` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement | `make synth` |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed | `make netlist` (reset check) |
@@ -191,9 +191,10 @@ feature or check not yet built.
   two hours. Icarus does not parse the package's struct-constant syntax, so
   it reads only the netlist.
 - The bank chain proof carries the unit figures (ingest within 7 cycles of
-  the end of its packet, start within 4, PROCESS within 8,990 cycles) only
-  for the sequencer proof's configurations (N = 64, 2x2, two iterations).
-  For other sizes the chain from the unit bounds to the bank bound is
+  the end of its packet, start within 4, PROCESS within 8,990 cycles, the
+  figure of the sequencer proof's largest configuration: N = 64, 2x2, two
+  iterations) with two banks. For larger configurations and the
+  `NUM_BANKS = 1` build the chain from the unit bounds to the bank bound is
   argued, not proved.
 - The sequencer proof covers N = 64, 1x1 and 2x2, one or two iterations and
   two banks. The output proofs run at N = 64 and two banks. Larger N, more
@@ -202,8 +203,8 @@ feature or check not yet built.
 - The refill contract bounds (feed gap and excision gap) come from queue
   depths and the largest waits seen in simulation, not from a proof of refill.
 - The block exponent proofs cover the units that form each exponent (e_LS,
-  e_F and e_X in refill, the engine's output exponent). The exponents that
-  the sequencer and refill only carry between units, and the bound on A(r)
-  from ingest, are checked by assertions in simulation only.
+  e_F and e_X in refill, the engine's output exponent, A(r) in ingest). The
+  exponents that the sequencer and refill only carry between units are
+  checked by assertions in simulation only.
 - `make mutants` takes about 30 minutes at two jobs on a loaded machine, most
   of CI's half-hour aim.
