@@ -625,10 +625,11 @@ immediate assertions only, so each property is written in its harness as an
 assertion over counters and flags, and the same property runs as concurrent
 SVA in every top-level simulation (see below).
 
-The units are proved against the bank state machine itself. The ingest and
-output harnesses instantiate ``tce_mem_banks`` next to the unit and drive the
-other transitions from free inputs, restricted to the pulses that the bank
-proof allows. The bank proof in turn assumes that each unit sends only those
+The units are proved against the bank state machine itself. The ingest,
+output and sequencer harnesses instantiate ``tce_mem_banks`` next to the unit,
+through ``formal/tce_formal_banks.sv``, which also holds the first-cycle reset
+and the pulses that the bank proof allows, and drive the other transitions
+from free inputs restricted to those pulses. The bank proof in turn assumes that each unit sends only those
 pulses and finishes its stage in bounded time. The table shows where each of
 those assumptions is proved.
 
@@ -646,6 +647,8 @@ those assumptions is proved.
      - ``tce_out_stream``
    * - process start and done, and the PROCESS bound
      - ``tce_seq`` and ``tce_seq_bound``
+   * - ingest queues its banks in claim order (``tce_bank_chain`` only)
+     - ``tce_ingest``
 
 Ingest
 ~~~~~~
@@ -676,6 +679,8 @@ decision reads them. The proof shows the following.
   that is, its packet has ended and it will be queued or aborted within 7
   cycles. The overlap that ``tce_mem_banks`` asserts on therefore comes only
   from those closing windows.
+* The bank of the last claim is never queued while the other bank is INGEST,
+  so banks are queued in claim order.
 
 A packet has Nsym * N / 2 beats, and without ``IDLE_LIMIT`` its source may
 pause without end, so the time from claim to QUEUED has no bound of its own.
@@ -693,11 +698,12 @@ a tone takes one to four beats. The harness predicts the packet from the
 draining bank's tone map: six header beats with indices 0 to 5, then every
 used tone in increasing order, each in B beats j = 0 to B - 1, with TLAST on
 the last beat only, or on header beat 5 when no tone is used. The work is
-split into six runs, all by k-induction with Yices. Three prove lemmas about
-the unit's own state. The place, walker and data runs assume the pipeline
-lemmas, and the order and stream runs assume all three, so no run relies on
-its own result. The lemmas read registers only, so they are proved and assumed in
-every cycle after the first reset.
+split into seven runs, all by k-induction. The two sample runs use
+Bitwuzla, which proves them several times faster than Yices, and the others
+use Yices. Three runs prove lemmas about the unit's own state. The place,
+walker, round and data runs assume the pipeline lemmas, and the order and
+stream runs assume all three, so no run relies on its own result. The lemmas read registers only, so they are proved
+and assumed in every cycle after the first reset.
 
 .. list-table::
    :header-rows: 1
@@ -738,15 +744,37 @@ every cycle after the first reset.
        least once in every 4 cycles, a handshake comes at least every 4
        cycles. Drain start and release are the pulses the bank proof allows,
        and release comes exactly at the TLAST handshake.
+   * - ``tce_out_round``
+     - depth 2
+     - Every beat in the read pipeline and at the tone select holds the
+       stored samples of its own tone, beat and links, with its links' zero
+       and shift controls, and the round stage gives the output conversion
+       of those samples (``sat16(shift(m, -(e_W + S)))`` on I and Q, see
+       the interface specification, "Output conversion") and the number of
+       them whose I or Q saturates. Positions at or above Nrx * Nss and links
+       with NO_TONES give zero.
    * - ``tce_out_data``
-     - depth 6
-     - Every data beat carries, for each of its four link positions, the
-       sample that the estimate memory returned for its own tone, beat and
-       link, and zero in the positions at or above Nrx * Nss. The memory is
-       modelled so that each macro and lane returns a value naming its
-       address, lane and macro, and every link has exponent 0 and output
-       scale 0, so each sample leaves unchanged. The shift, rounding and
-       saturation themselves are left to the scoreboard.
+     - depth 2
+     - Each data beat leaves the port with the data and TUSER that the round
+       stage gave it, and the saturated-sample count at the TLAST handshake
+       is the sum of the counts of every data beat that entered the FIFO.
+
+The two sample runs model the estimate memory so that macro m returns, on
+lane t, I = {address, t} XOR K_I and Q = m XOR K_Q, two cycles after the
+address, for a key K chosen freely at reset and held. Each sample then names
+its own place, and any 16-bit word stands in any place for some key. Link
+exponents and NO_TONES are free in each bank's records and change only while
+the bank is in PROCESS, and ``OUT_SCALE`` is free per packet, so the runs cover
+every 8-bit exponent (beyond the specified -51 to 50) and every value of S
+from -32 to 31. The reference conversion is written from the interface
+specification in ``dv/tb/tce_tb_convert_pkg.sv``, apart from the RTL. It was
+compared once, by hand and outside any make target, with the formula
+evaluated in Python over every 8-bit exponent and every scale for ten
+mantissas including both limits, and matched it. The RTL and the
+specification agree, and neither run found a case where they differ. Together with the stream run,
+which shows that every beat that enters the FIFO leaves exactly once, the
+count reported at the TLAST handshake is the number of samples of the packet
+whose I or Q saturates.
 
 Together these give the drain bound. A packet has P = 6 + U * B beats for U
 used tones, so with TREADY high at least once in every 4 cycles its TLAST
@@ -758,10 +786,15 @@ Planted faults in copies of ``tce_out`` check that these runs can fail: a
 credit limit one too high, a FIFO read pointer that also moves on a stall, a
 walker that repeats a tone in place of the next, TLAST one tone early, a
 tone select one stage late, an estimate address one stage late, and link
-controls taken from the wrong beat. Each left one of the six runs unproved
-(the lemma, walker, order or data run), so ``make formal`` would fail on
-each. With ``CLOSE_MAX`` set to 6, the ``tce_ingest`` proof fails with a
-counterexample.
+controls taken from the wrong beat. Each left one of the runs unproved (the
+lemma, walker, order or sample run), so ``make formal`` would fail on each.
+These faults were run when the sample check was one run with every exponent
+at zero. Against the two sample runs of today, four more faults were run:
+truncation in place of rounding, a saturation count that looks at I only, a
+shift clamped at 15 in place of 16 (so -1 * 2^16 leaves unsaturated as
+-32768), all left ``tce_out_round`` unproved, and a count of saturated beats
+in place of samples left ``tce_out_data`` unproved. With ``CLOSE_MAX`` set
+to 6, the ``tce_ingest`` proof fails with a counterexample.
 
 Sequencer
 ~~~~~~~~~
@@ -830,10 +863,28 @@ four iterations, the one-bank build, the contents of jobs and results, and
 the inside of refill, the engine and tapdet, whose contracts are checked in
 simulation only. The window rule is argued from those contracts, and
 ``a_answer_window`` in ``tce_seq`` checks it in every case. The bank proof
-keeps its own abstract bounds (8 cycles for ingest and processing), because
-a counter that reaches the proved figure of 8,990 cycles does not converge
-under ``abc pdr``. The chain from the unit bounds to the bank bound is
-therefore argued, not one proof.
+keeps its own abstract bounds (8 cycles for ingest and processing) and counts
+from the claim. ``tce_bank_chain`` carries the unit figures instead. It runs
+the bank state machine with the end of each input packet as a free event, as
+the ingest harness sees it, and assumes what the unit proofs give: ingest
+closes the bank within 7 cycles of that end (``tce_ingest``), the sequencer
+starts the oldest QUEUED bank within 4 cycles once none is processing
+(``tce_seq``) and finishes it within 8,990 cycles (``tce_seq_bound``, N = 64,
+2x2, two iterations), and ingest queues its banks in claim order
+(``tce_ingest``, which asserts that the bank of the last claim is never
+queued while the other bank is INGEST). It proves by k-induction (depth 2)
+that every bank whose packet has ended is READY or FREE within 7 + 2 * (4 +
+8,990) = 17,995 cycles of that end. A hand-written bound on the cycles that
+each state still has to go (its own stage, the other bank's turn when that
+one goes first, then its own start and processing) makes the proof
+inductive. It ties the harness's copy of the last claim to the bank state
+machine's own, so, like the block exponent runs, it reads the RTL without its
+assertions and checks the conditions in a separate check module. The drain
+does not enter, because READY counts as done, and the drain bound depends on
+the sink and on the packet's size (see "Output"). The figure holds for the
+configurations of the sequencer proof, whose largest gives the 8,990 cycles,
+and for two banks. Larger configurations and the one-bank build keep the
+argued chain.
 
 In simulation, ``dv/tb/tce_tb_progress.sv`` checks in every top-level case
 that a claimed bank reaches FREE or READY, a PROCESS bank READY, and a READY
@@ -879,15 +930,85 @@ case (``a_counter_clear``, ``a_counter_step`` and ``a_counter_stays_full``,
 and ``a_event_wins_clear`` for the status bits). In simulation they check
 every counter step but never see a counter at its limit.
 
+Block exponents
+~~~~~~~~~~~~~~~
+
+The exponent ranges in the interface specification ("Block exponents") are
+proved where each exponent is formed, on a harness of the unit that forms it
+and from the ranges of that unit's inputs. Both runs read the unit's RTL
+without its own assertions and check the same ranges as immediate assertions
+in a separate check module.
+
+``tce_refill_exp`` runs the LS job queue of ``tce_refill`` with free jobs and
+free completions. Each accepted job is an excision pass or an inverse feed
+with A(r) at most 2048, and a job that reads the previous estimate (an
+excision pass, or a refill feed in iteration i > 1) carries an e_W of at most
+13 (i - 1) - 2. The run proves by k-induction (depth 2) that e_LS lies in -14
+to -2, and that e_F and e_X lie in -14 to 13 i - 15, so at most 37, both at
+the acceptance and in the exponent held for the feed and its shifts.
+
+``tce_xform_exp`` runs the reorder buffer of ``tce_xform``, where the output
+exponent is formed, with free sample data and free buffer RAMs, whole input
+blocks at one size N and block tags with an input exponent in -33 to 39 and 0
+to n halving stages. It proves by k-induction (depth 3) that every block
+leaves with e_out = e_in + h + sh - 4, less n for the inverse direction, with
+sh in -15 to 6 and e_out in -61 to 50. An inverse transform with every stage
+halving gives e_h in e_in - 19 to e_in + 2, and a forward transform with 1 to
+n halving stages gives e_W in e_h - 18 to e_h + 11, so in -51 to 50.
+
+Chained, the two runs give the table of the specification. An inverse
+transform fed at e_F in -14 to 37 returns e_h in -33 to 39, the range the
+engine accepts. The forward transform of the same iteration returns e_W at
+most e_F + 13, that is 13 i - 2, which is the premise of the refill run for
+the next iteration. Between the units the exponents are carried unchanged in
+the sequencer's link records and the job fields. No proof follows that path,
+so the assertions that check an exponent where it is only taken in stay
+simulation only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Exponent and range
+     - Status
+   * - ``tce_refill_jobs``, LS exponent at acceptance
+     - e_LS, -14 to -2
+     - proved by ``tce_refill_exp``
+   * - ``tce_refill_jobs``, feed exponent at acceptance
+     - e_F and e_X, -14 to 37
+     - proved by ``tce_refill_exp``
+   * - ``tce_xform``, output exponent of a block
+     - -61 to 50
+     - proved by ``tce_xform_exp``
+   * - ``tce_xform``, input exponent of a block
+     - -33 to 39
+     - simulation only. The engine takes the exponent from the tag. An
+       inverse block's exponent is e_F, in range by ``tce_refill_exp``, and a
+       forward block's is e_h as the sequencer stored it, whose path is not
+       proved.
+   * - ``tce_refill_forward``, window feed exponent
+     - e_h, -33 to 39
+     - simulation only. The unit passes e_h from the job unchanged.
+   * - ``tce_out``, exponent of a link while its tones are sent
+     - e_W, -51 to 50
+     - simulation only. The unit reads e_W from the sequencer's link
+       records, and the output conversion is proved for every 8-bit
+       exponent in any case.
+
+The bound on A(r) that the refill run assumes comes from ``tce_ingest``,
+which keeps the largest 12-bit magnitude of the antenna's samples in each
+bank's record. ``tce_ingest_max`` runs ``tce_ingest`` with every input and
+bank state free and proves by k-induction (depth 4) that A(r) of every bank
+and antenna stays at or below 2048.
+
 Results
 ~~~~~~~
 
 These times were measured by ``make formal``, which runs the proofs one at a
-time and took 3 minutes 23 seconds in all on a machine shared with other
-jobs. The ``abc pdr`` times vary with the load, and ``tce_ingest`` has taken
-up to 90 s. The counter proof came later. Its time is from a ``make formal``
-run of all twelve proofs, which passed in 5 minutes 21 seconds while test
-runs shared the machine.
+time. All 17 proofs passed in TIME_FORMAL on a machine shared with other
+jobs. The ``abc pdr`` times vary with the load. ``tce_ingest`` took 79 s in
+an earlier run before the claim-order assertion was added, and between 117 s
+and 157 s with it.
 
 .. list-table::
    :header-rows: 1
@@ -903,19 +1024,27 @@ runs shared the machine.
    * - ``tce_mem_banks``
      - abc pdr
      - pass
-     - 4 s
+     - 3 s
+   * - ``tce_bank_chain``
+     - k-induction, depth 2
+     - pass
+     - 2 s
    * - ``tce_ingest``
      - abc pdr
      - pass
-     - 53 s
+     - 125 s
    * - ``tce_ingest_one_bank``
      - abc pdr
      - pass
-     - 32 s
+     - 38 s
+   * - ``tce_ingest_max``
+     - k-induction, depth 4
+     - pass
+     - 12 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass
-     - 4 s
+     - 5 s
    * - ``tce_out_place``
      - k-induction, depth 6
      - pass
@@ -923,27 +1052,39 @@ runs shared the machine.
    * - ``tce_out_walker``
      - k-induction, depth 3
      - pass
-     - 8 s
+     - 5 s
    * - ``tce_out_order``
      - k-induction, depth 3
      - pass
-     - 5 s
+     - 4 s
    * - ``tce_out_stream``
      - k-induction, depth 6
      - pass
-     - 7 s
-   * - ``tce_out_data``
-     - k-induction, depth 6
+     - 9 s
+   * - ``tce_out_round``
+     - k-induction (Bitwuzla), depth 2
      - pass
-     - 6 s
+     - 16 s
+   * - ``tce_out_data``
+     - k-induction (Bitwuzla), depth 2
+     - pass
+     - 8 s
    * - ``tce_seq``
      - k-induction, depth 3
      - pass
-     - 29 s
+     - 36 s
    * - ``tce_seq_bound``
      - k-induction, depth 2
      - pass
-     - 34 s
+     - 39 s
+   * - ``tce_refill_exp``
+     - k-induction, depth 2
+     - pass
+     - under 1 s
+   * - ``tce_xform_exp``
+     - k-induction, depth 3
+     - pass
+     - 1 s
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -951,7 +1092,11 @@ Properties in simulation
 The same properties run as concurrent SVA in ``dv/tb/tce_tb_sva.sv``, bound
 into ``tce_top`` in every top-level case of every build, and each failure
 counts in the closing line. They watch the ports and the bank signals inside
-``tce_top``, and they use the same bounds as the proofs.
+``tce_top``, and they use the same bounds as the proofs. The conversion and
+exponent properties are bound into the units that form them
+(``dv/tb/tce_tb_out_convert.sv``, ``dv/tb/tce_tb_xform_exp.sv``,
+``dv/tb/tce_tb_refill_exp.sv`` and ``dv/tb/tce_tb_ingest_max.sv``), and a
+failure stops the case.
 
 .. list-table::
    :header-rows: 1
@@ -969,6 +1114,10 @@ counts in the closing line. They watch the ports and the bank signals inside
        packets are queued and never aborted, and a bank is INGEST exactly
        while its packet is open
      - always
+   * - ``a_ingest_queue_order``
+     - the bank of the last claim is never queued while the other bank is
+       INGEST
+     - with two banks
    * - ``a_ingest_bound``
      - a claimed bank leaves INGEST within (Nsym * N / 2 - 1) * L + 7 cycles
      - while ``IDLE_LIMIT`` is not zero (L = ``IDLE_LIMIT``), or while the
@@ -987,6 +1136,22 @@ counts in the closing line. They watch the ports and the bank signals inside
        7 + 4 * P cycles of the drain start
      - while the sink has had TREADY high at least once in every 4 cycles
        since the drain start
+   * - ``a_out_convert``, ``a_out_sat_count``
+     - each data beat at the round stage is the output conversion, with the
+       reference of the proofs, of the samples the tone select took from the
+       estimate memory, and the packet's saturated-sample count at the TLAST
+       handshake is the number of those samples whose I or Q saturates
+     - always
+   * - ``a_xform_exp_formula``
+     - every transform block leaves at e_in + h + sh - 4, less n for the
+       inverse, with sh from -15 to 6
+     - always
+   * - ``a_feed_iteration``
+     - e_F and e_X are at most 13 i - 15 in iteration i
+     - always
+   * - ``a_antenna_max``
+     - A(r) of every bank record is at most 2048
+     - always
 
 ``a_ingest_close`` needs no arming of its own, because the testbench's view
 ends a packet only at an event (a beat or the idle limit). With
@@ -1002,3 +1167,6 @@ A run of ``basic_4x4_n64`` and ``abort_truncated_idle`` with the ingest bound
 set to 6 and the first-beat bound set to 7 fired ``a_ingest_close``,
 ``a_ingest_queue`` and ``a_out_first_beat`` in both, so both bounds are
 reached in simulation.
+
+A run of ``basic_4x4_n64`` with the rounding offset taken out of the
+reference conversion fired ``a_out_convert``, so that check is live.
