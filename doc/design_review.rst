@@ -4,8 +4,8 @@ Design review
 The plan was reviewed against the requirements before design work started,
 by working concrete cases through it. A second reading of the plan added six
 cases, the model and acceptance runs added three more, and a reading of the
-sequencer one. Each row gives the
-failing case, its severity, the fix (or the reason for none) and the test or
+sequencer one. The last section is the review of a proposed change that is
+not built. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or
 run that covers it. Test names are case files in ``dv/tests/cases`` run by
 ``make test``, the unit testbenches ``tb_xform`` and ``tb_tapdet``, or the
 named make target.
@@ -259,3 +259,99 @@ Sequencer reading
        a mixed pattern, and noise-only packets.
      - ``latency_worst_n64``, ``latency_worst_n512``,
        ``latency_worst_no_excision``, ``latency_excision``
+
+Detection before the first iteration (proposed)
+-----------------------------------------------
+
+The received-power test of M1 was written up as a change to the interface
+specification, with its hardware plan, and reviewed before any RTL by working
+cases through the proposal with only the requirements and the interface
+specification at hand. The detector is not in this release. The review found
+the faults below, so the proposal must change before it is built. The
+"Covered by" column names the runs the change will need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The scans read the known bits through the least-squares port, which
+       masks them with the flag file once processing starts, so each scan
+       sees the previous packet's flags. With a steady interferer on tones 5
+       to 8 at N = 64, every second packet keeps the jammed tones, and a
+       packet after one that flagged tone 63 interpolates DC from the wrong
+       tone. After reset the flag file holds unknown values.
+     - high
+     - The scans read the known bits unmasked, and the mask is enabled when
+       detection is done, with an assertion that it is off during a scan.
+     - Three back-to-back jammed packets, a clean packet after one that
+       flagged tone 63, and a first packet after reset from random state
+   * - D2
+     - A clean channel whose power gathers in part of the band is flagged at
+       its peak, because censoring takes the peak out of the mean. With one
+       stream, no noise and eight equal taps of 100 at N = 64, tones 1 to 3
+       and 61 to 63 exceed 12 times the censored mean and are interpolated
+       away (MSE from -42 dB to -0.2 dB in a double-precision sketch). On
+       one-stream Rayleigh channels at N = 512 and 30 dB, 9 of 6,000 links
+       lost clean tones. The model study covered four streams only.
+     - high
+     - A rule that a channel within the prefix cannot trigger, for example
+       comparing a candidate run with the tones on both sides of it, shown
+       on one and two streams and on equal-tap channels.
+     - Model runs at Nss = 1 and 2 counting clean tones flagged, and a
+       directed case with the eight-tap channel
+   * - D3
+     - An interferer 20 dB above the signal on average but faded per
+       antenna is found on only 84% (N = 64) to 90% (N = 512) of its antenna
+       tones, which by the proposal's own figures costs more than 1 dB.
+     - medium
+     - State the interferer model of the acceptance runs, and flag a tone
+       on every antenna when any antenna flags it (1,200 of 1,200 found at
+       N = 64 in the review's runs). K and the last known tone are then
+       counted after every antenna is scanned.
+     - Acceptance runs with a per-antenna faded interferer
+   * - D4
+     - Bits 31:24 of ``CFG2`` are reserved today, so software that writes
+       ``CFG2`` for ``BETA`` alone would set the new ``GAMMA`` field to 0
+       and turn the detector off without knowing, and ``VERSION`` would not
+       tell it that the field exists.
+     - medium
+     - A new ``VERSION``, and a disable bit whose zero keeps the detector on
+       or a rule that every ``CFG2`` write carries ``GAMMA``.
+     - ``registers_reset_values`` and a jammed case written with bits
+       31:24 at zero
+   * - D5
+     - An antenna that is nearly silent (one sample of 1 on 12 tones, every
+       other sample 0) censors all 12 tones, leaves a kept mean of 0 and
+       flags all 12, and reports a noise variance of 0.
+     - low
+     - Flag nothing when the kept mean is 0.
+     - A directed corner case with that input
+   * - D6
+     - The proposal says that NO_TONES comes from erasures alone, but the
+       excision pass can also take K to 0.
+     - low
+     - Corrected in the text of the proposal.
+     - An excision case that removes the last known tones of a link
+   * - D7
+     - The proposal's flag counts are 1/16 of the runs it describes, and its
+       noise-only false-flag rate at one symbol leaves out the censoring
+       (1.5e-5 per tone, not 6.1e-6).
+     - low
+     - Recount, and state exactly what was counted.
+     - A model run of the acceptance points that prints the census
+
+Four adjacent interferer tones at a fixed +20 dB on every antenna, at 0, 10
+and 30 dB and N = 64 and 512, were all flagged with no clean tone flagged.
+Interferers at DC and at the band edges, including a flagged run that wraps
+through k = 0, were handled as specified once D1 is fixed. A noise-only
+antenna with two or four symbols flagged no tone, the detector cannot take K
+to zero with a threshold of at least 1, erasures on the same or other tones
+gave the specified result, every sum fits its width at the largest inputs,
+and the cycle cost recomputes as the proposal gives it (1,225 of 1,280 cycles
+at N = 64 and 7,473 of 9,000 at N = 512 in the worst case).
