@@ -208,7 +208,8 @@ Model runs
        the mean taken again without the tones above 4 times it, is treated
        as erased. At 208 channels per point every point is within 1 dB
        (worst +0.77 dB), every interferer tone is found and no clean tone
-       is flagged. It needs a new register field, a per-antenna power sum
+       is flagged, at 4x4 only. Its review (D1 to D7 below) found clean
+       tones flagged with one stream and faded interferers missed. It needs a new register field, a per-antenna power sum
        in ingest and two scans through the least-squares port at the start
        of processing (about 76 cycles at N = 64), so it is a change of the
        architecture and was not built in this release.

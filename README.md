@@ -165,8 +165,9 @@ feature or check not yet built.
   one refinement fewer, and a weak interferer tone found only in the last
   iteration leaves that link unrefined. Several excision rules were tried in
   the model and none meets the figure (review table, M1). A received-power
-  test before the first iteration meets it at every point in the model but
-  is a change of the architecture and is not built. The missed points, in dB
+  test before the first iteration meets it at every point of a 4x4 model
+  study, but it changes the architecture, and its review found faults that
+  must be fixed first (review table, D1 to D7), so it is not built. The missed points, in dB
   above the figure without the interferer:
 
   | N | SNR | 1 tone | 2 tones | 3 tones | 4 tones |
