@@ -10,6 +10,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -364,15 +365,20 @@ def run(args):
     # The catching tests must pass on the unchanged tree, or a kill means nothing
     tests = sorted({test for row in selected if row["test"] != PROOF_TEST for test in row["test"].split()})
     if tests:
+        started = time.monotonic()
         baseline, results = run_tests(ROOT, tests, args.jobs)
+        print(f"mutants: catching tests on the unchanged tree in {time.monotonic() - started:.0f} s",
+              flush=True)
         if baseline.returncode != 0:
             print(baseline.stdout)
             raise SystemExit("mutants: the catching tests fail on the unchanged tree")
 
     for row in selected:
         if row["test"] == PROOF_TEST:
+            started = time.monotonic()
             row["result"] = prove(row, args.jobs)
-            print(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {row['result']}", flush=True)
+            print(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {row['result']}"
+                  f"  [{time.monotonic() - started:.0f} s]", flush=True)
             write_table(table, rows)
             continue
 
@@ -388,12 +394,18 @@ def run(args):
             continue
         row["line"] = number
 
+        started = time.monotonic()
         process, results = run_tests(copy, row["test"].split(), args.jobs, ROOT / "build/cases")
+        seconds = time.monotonic() - started
         (copy / "run.log").write_text(process.stdout + process.stderr)
         row["result"] = verdict(results)
         failing = [result["name"] + ": " + result["detail"] for result in results if result["status"] == "FAIL"]
+        builds = copy / "build/test/builds.json"
+        built = sum(json.loads(builds.read_text()).values()) if builds.is_file() else 0.0
+        ran = sum(result.get("seconds", 0.0) for result in results)
         print(f"{row['id']} {row['file']}:{number} {row['operator']}: {row['result']}"
-              + (f" ({failing[0]})" if failing else ""), flush=True)
+              + (f" ({failing[0]})" if failing else "")
+              + f"  [{seconds:.0f} s: build {built:.0f} s, run {ran:.0f} s]", flush=True)
         if not args.keep:
             shutil.rmtree(copy / "build/tb", ignore_errors=True)
         write_table(table, rows)

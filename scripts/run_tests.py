@@ -10,6 +10,7 @@ import shutil
 import subprocess
 import sys
 import threading
+import time
 from pathlib import Path
 
 BUILDS = {
@@ -93,6 +94,7 @@ class Result:
         self.category = category
         self.known = known
         self.log = ""
+        self.seconds = 0.0
 
 
 class Runner:
@@ -109,6 +111,7 @@ class Runner:
             self.env.setdefault("CCACHE_BASEDIR", str(self.root))
             self.env.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros")
         self.results = []
+        self.build_seconds = {}
         self.results_lock = threading.Lock()
         self.stopping = False
 
@@ -129,7 +132,7 @@ class Runner:
 
     def record(self, result):
         tags = {"PASS": "PASS ", "FAIL": "FAIL ", "KNOWN": "KNOWN"}
-        say(f"{tags[result.status]} {result.name:40s} {result.detail}")
+        say(f"{tags[result.status]} {result.name:40s} {result.seconds:6.1f} s  {result.detail}")
         with self.results_lock:
             self.results.append(result)
             self.stopping = self.stopping or (self.args.first_failure and result.status == "FAIL")
@@ -159,8 +162,13 @@ class Runner:
         command = ["verilator"] + VERILATOR_FLAGS + coverage + [
             "-j", str(self.args.jobs), "--top-module", f"tb_{bench}",
             "--Mdir", str(work), "-o", "sim"] + parameters + design + ["-f", bench_list] + cover_points
+        started = time.monotonic()
         code, output = run_command(command, self.build / "test" / "build" / f"{name}.log",
                                    self.args.build_timeout, self.root, self.env)
+        seconds = time.monotonic() - started
+        with self.results_lock:
+            self.build_seconds[name] = round(seconds, 1)
+        say(f"BUILD {name:40s} {seconds:.0f} s")
         if code is None:
             return None, f"build of {name} timed out after {self.args.build_timeout} s"
         if code != 0 or not (work / "sim").is_file():
@@ -210,10 +218,12 @@ class Runner:
             data.parent.mkdir(parents=True, exist_ok=True)
             data.unlink(missing_ok=True)
             arguments.append(f"+verilator+coverage+file+{os.path.relpath(data, self.root)}")
+        started = time.monotonic()
         code, output = run_command([str(binary)] + arguments,
                                    self.build / "test" / "runs" / f"{name.replace('/', '.')}.log",
                                    self.args.timeout, self.root, self.env)
         result = self.judge(name, code, output, known)
+        result.seconds = round(time.monotonic() - started, 1)
         result.log = str(self.build / "test" / "runs" / f"{name.replace('/', '.')}.log")
         self.record(result)
 
@@ -364,6 +374,7 @@ class Runner:
         summary = self.build / "test" / "summary.json"
         summary.parent.mkdir(parents=True, exist_ok=True)
         summary.write_text(json.dumps([vars(result) for result in self.results], indent=1))
+        (summary.parent / "builds.json").write_text(json.dumps(self.build_seconds, indent=1))
         passed = len(self.results) - len(failed)
         if not self.results:
             say("no test was selected")
