@@ -35,7 +35,7 @@ need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 
 .PHONY: ci lint elab test coverage model accept mutants mutants-ci mutants-draw equiv
 .PHONY: synth pnr netlist formal clean
-.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(PROOFS))
 
 ci:
 	@$(MAKE) lint
@@ -157,17 +157,19 @@ accept:
 		|| { echo "accept: dv/model/tcemodel/accept.py does not exist yet" >&2; exit 1; }
 	$(MODEL_ENV) $(PYTHON) -m tcemodel.accept
 
-# Formal proofs
+# Formal proofs, each in its own folder, JOBS of them at a time
+PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+
 formal:
 	@$(call need_tool,sby)
-	@ls formal/*.sby >/dev/null 2>&1 || { echo "formal: no formal/*.sby file" >&2; exit 1; }
+	@test -n "$(PROOFS)" || { echo "formal: no formal/*.sby file" >&2; exit 1; }
+	@$(MAKE) -j $(JOBS) --output-sync=target $(addprefix formal-,$(PROOFS))
+
+$(addprefix formal-,$(PROOFS)): formal-%:
 	@mkdir -p $(BUILD_DIR)/formal
-	@for proof in formal/*.sby; do \
-		name=$$(basename $$proof .sby); \
-		sby -f -d $(BUILD_DIR)/formal/$$name $$proof > $(BUILD_DIR)/formal/$$name.log 2>&1 \
-			&& echo "formal $$name: PASS" \
-			|| { tail -20 $(BUILD_DIR)/formal/$$name.log; echo "formal $$name: FAILED"; exit 1; }; \
-	done
+	@sby -f -d $(BUILD_DIR)/formal/$* formal/$*.sby > $(BUILD_DIR)/formal/$*.log 2>&1 \
+		&& echo "formal $*: PASS" \
+		|| { tail -20 $(BUILD_DIR)/formal/$*.log; echo "formal $*: FAILED"; exit 1; }
 
 # OpenROAD flow on ASAP7, in build/syn/$(UNIT)
 ORFS = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
