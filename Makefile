@@ -37,10 +37,11 @@ need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 .PHONY: synth pnr netlist formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(PROOFS))
 
+# Lint, elaboration and the proofs are single-threaded, so they share the JOBS
+# slots, and each target's output is printed whole when it ends
 ci:
-	@$(MAKE) lint
-	@$(MAKE) elab
-	@$(MAKE) formal
+	@test -n "$(PROOFS)" || { echo "formal: no formal/*.sby file" >&2; exit 1; }
+	@$(MAKE) -j $(JOBS) --output-sync=target $(addprefix formal-,$(PROOFS)) lint elab
 	@$(MAKE) mutants-ci
 	@$(MAKE) coverage
 	@$(MAKE) test
@@ -161,11 +162,11 @@ accept:
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 
 formal:
-	@$(call need_tool,sby)
 	@test -n "$(PROOFS)" || { echo "formal: no formal/*.sby file" >&2; exit 1; }
 	@$(MAKE) -j $(JOBS) --output-sync=target $(addprefix formal-,$(PROOFS))
 
 $(addprefix formal-,$(PROOFS)): formal-%:
+	@$(call need_tool,sby)
 	@mkdir -p $(BUILD_DIR)/formal
 	@sby -f -d $(BUILD_DIR)/formal/$* formal/$*.sby > $(BUILD_DIR)/formal/$*.log 2>&1 \
 		&& echo "formal $*: PASS" \

@@ -2,6 +2,7 @@
 """Draw one-line RTL mutants into the mutant table, and run them on copies of the tree."""
 
 import argparse
+import concurrent.futures
 import json
 import os
 import random
@@ -10,6 +11,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 from pathlib import Path
 
@@ -267,13 +269,15 @@ def draw(args):
     print(f"mutants draw: {len(picks)} rows added, {len(rows)} in {args.table}")
 
 
-def run_tests(root, tests, jobs, cases_from=None):
-    command = [sys.executable, str(root / "scripts/run_tests.py"), "--root", str(root), "-j", str(jobs)]
+def run_tests(root, tests, jobs, build_dir="build", cases_from=None):
+    """Runs the tests in root with quick builds. Returns the process and the summary of its runs."""
+    command = [sys.executable, str(root / "scripts/run_tests.py"), "--root", str(root), "-j", str(jobs),
+               "--build-dir", build_dir, "--quick-build"]
     if cases_from:
         command += ["--cases-from", str(cases_from), "--first-failure"]
     # One compiler cache for every copy, so unchanged modules are not compiled again
     env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache")))
-    summary = root / "build/test/summary.json"
+    summary = root / build_dir / "test/summary.json"
     summary.unlink(missing_ok=True)
     process = subprocess.run(command + tests, cwd=root, env=env, capture_output=True, text=True)
     results = json.loads(summary.read_text()) if summary.is_file() else []
@@ -362,25 +366,34 @@ def run(args):
     if not selected:
         raise SystemExit(f"mutants: no row of the units '{args.units}' in {args.table}")
 
-    # The catching tests must pass on the unchanged tree, or a kill means nothing
+    # The catching tests must pass on the unchanged tree, or a kill means nothing. This run
+    # also fills the compiler cache that the copies' builds draw on.
+    baseline_dir = "build/mutants/baseline"
     tests = sorted({test for row in selected if row["test"] != PROOF_TEST for test in row["test"].split()})
     if tests:
         started = time.monotonic()
-        baseline, results = run_tests(ROOT, tests, args.jobs)
+        baseline, results = run_tests(ROOT, tests, args.jobs, baseline_dir)
         print(f"mutants: catching tests on the unchanged tree in {time.monotonic() - started:.0f} s",
               flush=True)
         if baseline.returncode != 0:
             print(baseline.stdout)
             raise SystemExit("mutants: the catching tests fail on the unchanged tree")
 
-    for row in selected:
-        if row["test"] == PROOF_TEST:
-            started = time.monotonic()
-            row["result"] = prove(row, args.jobs)
-            print(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {row['result']}"
-                  f"  [{time.monotonic() - started:.0f} s]", flush=True)
+    # Rows run JOBS at a time with one job each, because a copy's build is mostly serial
+    table_lock = threading.Lock()
+
+    def finish(row, text):
+        with table_lock:
+            print(text, flush=True)
             write_table(table, rows)
-            continue
+
+    def run_row(row):
+        started = time.monotonic()
+        if row["test"] == PROOF_TEST:
+            row["result"] = prove(row, 1)
+            finish(row, f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {row['result']}"
+                        f"  [{time.monotonic() - started:.0f} s]")
+            return
 
         # Edits above a drawn line move it, so the nearest line with its text is taken
         copy = ROOT / "build/mutants" / row["id"]
@@ -389,13 +402,11 @@ def run(args):
         number = mutate(row, copy)
         if number is None:
             row["result"] = "line-gone"
-            print(f"{row['id']} {row['file']}:{row['line']}: line-gone")
-            write_table(table, rows)
-            continue
+            finish(row, f"{row['id']} {row['file']}:{row['line']}: line-gone")
+            return
         row["line"] = number
 
-        started = time.monotonic()
-        process, results = run_tests(copy, row["test"].split(), args.jobs, ROOT / "build/cases")
+        process, results = run_tests(copy, row["test"].split(), 1, cases_from=ROOT / baseline_dir / "cases")
         seconds = time.monotonic() - started
         (copy / "run.log").write_text(process.stdout + process.stderr)
         row["result"] = verdict(results)
@@ -403,12 +414,15 @@ def run(args):
         builds = copy / "build/test/builds.json"
         built = sum(json.loads(builds.read_text()).values()) if builds.is_file() else 0.0
         ran = sum(result.get("seconds", 0.0) for result in results)
-        print(f"{row['id']} {row['file']}:{number} {row['operator']}: {row['result']}"
-              + (f" ({failing[0]})" if failing else "")
-              + f"  [{seconds:.0f} s: build {built:.0f} s, run {ran:.0f} s]", flush=True)
         if not args.keep:
             shutil.rmtree(copy / "build/tb", ignore_errors=True)
-        write_table(table, rows)
+        finish(row, f"{row['id']} {row['file']}:{number} {row['operator']}: {row['result']}"
+                    + (f" ({failing[0]})" if failing else "")
+                    + f"  [{seconds:.0f} s: build {built:.0f} s, run {ran:.0f} s]")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for task in [pool.submit(run_row, row) for row in selected]:
+            task.result()
 
     killed = sum(row["result"] == "killed" for row in selected)
     proved = sum(row["result"] == "equivalent" for row in selected)

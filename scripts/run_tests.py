@@ -30,6 +30,12 @@ VERILATOR_FLAGS = [
     "-Wno-fatal",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# Builds that are rebuilt often after a one-line change (mutants) compile without
+# optimization and with one object per piece of generated C++, so that ccache
+# reuses every piece the change left alone. Their runs are short.
+QUICK_FLAGS = ["--output-groups", "0", "--output-split", "5000",
+               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 COVER_POINTS = {"top": ["dv/tb/tce_tb_cover.sv"]}
 
 CLOSING = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed(?:, \d+ skipped)?\s*$")
@@ -159,7 +165,8 @@ class Runner:
         coverage, cover_points = [], []
         if self.args.coverage:
             coverage, cover_points = COVERAGE_FLAGS, COVER_POINTS.get(bench, [])
-        command = ["verilator"] + VERILATOR_FLAGS + coverage + [
+        quick = QUICK_FLAGS if self.args.quick_build else []
+        command = ["verilator"] + VERILATOR_FLAGS + quick + coverage + [
             "-j", str(self.args.jobs), "--top-module", f"tb_{bench}",
             "--Mdir", str(work), "-o", "sim"] + parameters + design + ["-f", bench_list] + cover_points
         started = time.monotonic()
@@ -394,6 +401,8 @@ def main():
     parser.add_argument("--watchdog", type=int, default=2000000, help="cycles, unless the case sets it")
     parser.add_argument("--unit-seed", type=int, default=1)
     parser.add_argument("--first-failure", action="store_true", help="start no run after the first failure")
+    parser.add_argument("--quick-build", action="store_true",
+                        help="unoptimized builds that reuse unchanged objects through ccache")
     parser.add_argument("--coverage", metavar="DIR",
                         help="build with line and user coverage, one coverage file per run in DIR")
     args = parser.parse_args()
