@@ -33,7 +33,7 @@ ELAB_MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_6
 need_tool = command -v $(1) >/dev/null || { echo "$@: $(1) not found on PATH" >&2; exit 1; }
 need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 
-.PHONY: ci lint elab test coverage model accept mutants mutants-ci mutants-draw equiv
+.PHONY: ci lint elab test coverage coverage-report model accept mutants mutants-ci mutants-draw equiv
 .PHONY: synth pnr netlist formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(PROOFS))
 
@@ -43,8 +43,8 @@ ci:
 	@test -n "$(PROOFS)" || { echo "formal: no formal/*.sby file" >&2; exit 1; }
 	@$(MAKE) -j $(JOBS) --output-sync=target $(addprefix formal-,$(PROOFS)) lint elab
 	@$(MAKE) mutants-ci
-	@$(MAKE) coverage
 	@$(MAKE) test
+	@$(MAKE) coverage-report
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -104,27 +104,33 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 		test -n "$$cells" || { echo "elab $*: no cell count in $(BUILD_DIR)/elab/$*.stat"; exit 1; }; \
 		echo "elab $*: $$cells cells, no latch, logic loop, undriven or multiply driven net"
 
-# Simulation
-test:
-	@$(call need_tool,verilator)
-	@$(PYTHON) scripts/run_tests.py -j $(JOBS)
-
-# Coverage of the RTL over every test, in its own build folder
+# Simulation. The testbenches are built with coverage, so every run also writes
+# its coverage data and make coverage-report checks the last run's figures
+# without running the tests again.
 COVER_DIR := $(BUILD_DIR)/cover
 COVER_TARGET := 90
 
-coverage:
+test:
 	@$(call need_tool,verilator)
+	@rm -rf $(COVER_DIR)/dat $(BUILD_DIR)/test/summary.json
+	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --coverage $(COVER_DIR)/dat
+
+# Coverage of the RTL over every test, with or without a new run
+coverage:
+	@status=0; \
+		$(MAKE) test || status=1; \
+		$(MAKE) coverage-report || status=1; \
+		test $$status -eq 0 || { echo "coverage: FAILED"; exit 1; }
+
+coverage-report:
 	@$(call need_tool,verilator_coverage)
 	@$(call need_file,dv/coverage_waivers.txt)
-	@rm -rf $(COVER_DIR)/dat $(COVER_DIR)/report $(COVER_DIR)/test/summary.json
-	@status=0; \
-		$(PYTHON) scripts/run_tests.py -j $(JOBS) --build-dir $(COVER_DIR) \
-			--coverage $(COVER_DIR)/dat || status=1; \
-		$(PYTHON) scripts/coverage.py --data $(COVER_DIR)/dat \
-			--summary $(COVER_DIR)/test/summary.json --waivers dv/coverage_waivers.txt \
-			--out $(COVER_DIR)/report --target $(COVER_TARGET) || status=1; \
-		test $$status -eq 0 || { echo "coverage: FAILED"; exit 1; }
+	@$(call need_file,$(BUILD_DIR)/test/summary.json)
+	@rm -rf $(COVER_DIR)/report
+	@$(PYTHON) scripts/coverage.py --data $(COVER_DIR)/dat \
+		--summary $(BUILD_DIR)/test/summary.json --waivers dv/coverage_waivers.txt \
+		--out $(COVER_DIR)/report --target $(COVER_TARGET) \
+		|| { echo "coverage: FAILED"; exit 1; }
 
 # Mutants
 mutants-draw:
