@@ -21,6 +21,8 @@ BUILDS = {
 UNIT_BENCHES = ["xform", "tapdet"]
 DESIGN_FILES = ["rtl/tce_pkg.sv", "rtl/tce_ram_sp.sv", "rtl/tce_rf_2p.sv"]
 
+# The generated model is large, and -O1 compiles it in well under Verilator's
+# default -Os time while it runs at least as fast
 VERILATOR_FLAGS = [
     "--binary",
     "--assert",
@@ -28,14 +30,13 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "-Wno-fatal",
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
-# Builds that are rebuilt often after a one-line change (mutants) compile without
-# optimization and with one object per piece of generated C++, so that ccache
-# reuses every piece the change left alone. Their runs are short.
-QUICK_FLAGS = ["--output-groups", "0", "--output-split", "5000",
-               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+# Builds that are rebuilt after a one-line change (mutants) keep one object per
+# piece of generated C++, so that ccache reuses every piece the change left alone
+QUICK_FLAGS = ["--output-groups", "0", "--output-split", "5000"]
 COVER_POINTS = {"top": ["dv/tb/tce_tb_cover.sv"]}
 
 CLOSING = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed(?:, \d+ skipped)?\s*$")
@@ -402,7 +403,7 @@ def main():
     parser.add_argument("--unit-seed", type=int, default=1)
     parser.add_argument("--first-failure", action="store_true", help="start no run after the first failure")
     parser.add_argument("--quick-build", action="store_true",
-                        help="unoptimized builds that reuse unchanged objects through ccache")
+                        help="builds that reuse unchanged objects through ccache")
     parser.add_argument("--coverage", metavar="DIR",
                         help="build with line and user coverage, one coverage file per run in DIR")
     args = parser.parse_args()
