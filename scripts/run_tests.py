@@ -22,7 +22,9 @@ UNIT_BENCHES = ["xform", "tapdet"]
 DESIGN_FILES = ["rtl/tce_pkg.sv", "rtl/tce_ram_sp.sv", "rtl/tce_rf_2p.sv"]
 
 # The generated model is large, and -O1 compiles it in well under Verilator's
-# default -Os time while it runs at least as fast
+# default -Os time while it runs at least as fast. OPT_SLOW keeps its empty
+# default: with the same flags the fast and slow precompiled headers share one
+# ccache entry, and every fast object then misses the cache.
 VERILATOR_FLAGS = [
     "--binary",
     "--assert",
@@ -30,7 +32,7 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "-Wno-fatal",
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1",
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
