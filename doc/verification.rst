@@ -311,12 +311,13 @@ excise about one tone per link at 0 to 10 dB and none from 25 dB on.
 Coverage
 --------
 
-``make coverage`` measures how much of the RTL the tests reach. It builds the
-three top-level testbench builds and the unit testbenches again with
-Verilator line and user coverage, in ``build/cover``, and runs every test that
-``make test`` runs. Each run writes its own coverage file. The files are
-merged with ``verilator_coverage`` and the figures are taken from ``rtl/``
-alone, so testbench code never counts.
+``make coverage`` measures how much of the RTL the tests reach. ``make test``
+builds the three top-level testbench builds and the unit testbenches with
+Verilator line and user coverage, and each run writes its own coverage file
+to ``build/cover/dat``. ``make coverage-report`` merges the files of the last
+test run with ``verilator_coverage`` and takes the figures from ``rtl/``
+alone, so testbench code never counts. ``make coverage`` runs both, and CI
+runs the report after its own test run, so no test runs twice.
 
 We report two figures per module. A line is a source line that holds a
 Verilator coverage point, and it counts as reached when any block or branch
@@ -337,10 +338,10 @@ source line or any point.
 
    make coverage
 
-From an empty build folder it takes about two and a half minutes on two
-cores. The report lands in ``build/cover/report``: the merged data, the
-annotated sources and ``missed.txt``, the list of points that were not
-reached.
+From an empty build folder it takes about four minutes on two cores of a
+loaded machine, nearly all of it in the five Verilator builds. The report
+lands in ``build/cover/report``: the merged data, the annotated sources and
+``missed.txt``, the list of points that were not reached.
 
 Exclusions
 ~~~~~~~~~~
@@ -692,10 +693,12 @@ iterations), so it finds hangs, not slowness.
 Results
 ~~~~~~~
 
-These times were measured by ``make formal``, which runs the proofs one at a
-time and took 3 minutes 23 seconds in all on a machine shared with other
-jobs. The ``abc pdr`` times vary with the load, and ``tce_ingest`` has taken
-up to 90 s.
+These times were measured by ``make formal`` with the proofs run one at a
+time, 3 minutes 23 seconds in all on a machine shared with other jobs. The
+``abc pdr`` times vary with the load, and ``tce_ingest`` has taken up to 90 s.
+``make formal`` runs ``JOBS`` proofs at a time, and in CI the proofs share the
+two slots with lint and elaboration. The three together took 2 minutes 49
+seconds there (see the CI times in the README).
 
 .. list-table::
    :header-rows: 1

@@ -62,16 +62,17 @@ through [sw/tce_regs.h](sw/tce_regs.h).
 make ci
 ```
 
-This runs `lint`, `elab`, `formal`, the mutants of the units listed in the
-Makefile, `coverage` and `test`, and ends with the test total
-`N passed, N failed`. `.ci/run` installs what
-is missing and calls exactly this command. Other targets:
+This runs the formal proofs, `lint` and `elab` side by side, then the mutants
+of the units listed in the Makefile, `test` and `coverage-report`. The test
+total `N passed, N failed` is followed by the coverage figures of the same
+runs. `.ci/run` installs what is missing and calls exactly this command.
+Other targets:
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the default, `EXCISION_EN=0` and `NUM_BANKS=1` builds |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | model self-test, `tb_xform`, `tb_tapdet` and every case of `dv/tests/cases` on its builds |
+| `make test` | model self-test, `tb_xform`, `tb_tapdet` and every case of `dv/tests/cases` on its builds, built with coverage |
 | `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate) |
 | `make accept` | acceptance runs on the RTL (long, outside CI) |
 | `make synth` | ASAP7 synthesis and timing at 320 MHz (`UNIT=tce_xform` for the engine alone) |
@@ -79,8 +80,36 @@ is missing and calls exactly this command. Other targets:
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
 | `make formal` | SymbiYosys proofs of the bank state machine, ingest progress and bank pulses, and output order, transport and drain progress |
-| `make coverage` | line and branch coverage of every test, 90% target, exclusions in `dv/coverage_waivers.txt` |
+| `make coverage` | `make test`, then `make coverage-report` |
+| `make coverage-report` | line and branch coverage of the last `make test`, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
+
+### CI time
+
+CI aims at half an hour and must end well within 120 minutes on two cores.
+These wall times were taken from one run of `.ci/run` at `JOBS=2` with an
+empty build folder and ccache, on an 8-core machine that was running two
+layout runs and other jobs at the same time (load average about 15).
+
+| Step | Wall time | Make target |
+| --- | --- | --- |
+| Formal proofs, lint and elaboration, two at a time | 2 min 49 s | `make ci` (first step) |
+| Catching tests of the mutant table on the unchanged tree | 1 min 43 s | `make mutants` |
+| 30 mutant rows, two at a time, with the eqy proof of M23 | 6 min 45 s | `make mutants` |
+| Every test, built with coverage | 4 min 5 s | `make test` |
+| Coverage figures of that run | 3 s | `make coverage-report` |
+| Whole run | 15 min 26 s | `.ci/run` |
+
+Nearly all of it is spent in Verilator builds, because the longest test run
+takes about 6 s. The testbenches are compiled at `-O1`, which is much faster
+than Verilator's default `-Os` on this model, and the longest case runs no
+slower. A mutant's copy is built with Verilator's output cut into pieces of
+about 5,000 statements, each compiled on its own (`--output-groups 0
+--output-split 5000`), so ccache compiles again only the two or three pieces
+that the changed line reaches. Most rows then build in 8 to 25 s. A fault in
+a function or constant that Verilator spreads through the whole model (M01,
+M16, M29) still takes a full build of 90 to 100 s, and the eqy proof of M23
+takes about 75 s. The rows run two at a time with one job each, since verilation and linking use one core.
 
 ### Netlist checks
 
@@ -206,5 +235,3 @@ feature or check not yet built.
   depths and the largest waits seen in simulation, not from a proof of refill.
 - The block exponent ranges are worst-case bounds from the number formats,
   checked by assertions in simulation, not by a formal proof.
-- `make mutants` takes about 30 minutes at two jobs on a loaded machine, most
-  of CI's half-hour aim.
