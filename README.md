@@ -109,7 +109,8 @@ about 5,000 statements, each compiled on its own (`--output-groups 0
 that the changed line reaches. Most rows then build in 8 to 25 s. A fault in
 a function or constant that Verilator spreads through the whole model (M01,
 M16, M29) still takes a full build of 90 to 100 s, and the eqy proof of M23
-takes about 75 s. The rows run two at a time with one job each, since verilation and linking use one core.
+takes about 75 s. The rows run two at a time with one job each, since
+verilation and linking use one core.
 
 ### Netlist checks
 
