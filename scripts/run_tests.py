@@ -10,6 +10,7 @@ import shutil
 import subprocess
 import sys
 import threading
+import time
 from pathlib import Path
 
 BUILDS = {
@@ -20,6 +21,10 @@ BUILDS = {
 UNIT_BENCHES = ["xform", "tapdet"]
 DESIGN_FILES = ["rtl/tce_pkg.sv", "rtl/tce_ram_sp.sv", "rtl/tce_rf_2p.sv"]
 
+# The generated model is large, and -O1 compiles it in well under Verilator's
+# default -Os time while it runs at least as fast. OPT_SLOW keeps its empty
+# default: with the same flags the fast and slow precompiled headers share one
+# ccache entry, and every fast object then misses the cache.
 VERILATOR_FLAGS = [
     "--binary",
     "--assert",
@@ -27,8 +32,13 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "-Wno-fatal",
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# Builds that are rebuilt after a one-line change (mutants) keep one object per
+# piece of generated C++, so that ccache reuses every piece the change left alone
+QUICK_FLAGS = ["--output-groups", "0", "--output-split", "5000"]
 COVER_POINTS = {"top": ["dv/tb/tce_tb_cover.sv"]}
 
 CLOSING = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed(?:, \d+ skipped)?\s*$")
@@ -93,6 +103,7 @@ class Result:
         self.category = category
         self.known = known
         self.log = ""
+        self.seconds = 0.0
 
 
 class Runner:
@@ -109,6 +120,7 @@ class Runner:
             self.env.setdefault("CCACHE_BASEDIR", str(self.root))
             self.env.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros")
         self.results = []
+        self.build_seconds = {}
         self.results_lock = threading.Lock()
         self.stopping = False
 
@@ -129,7 +141,7 @@ class Runner:
 
     def record(self, result):
         tags = {"PASS": "PASS ", "FAIL": "FAIL ", "KNOWN": "KNOWN"}
-        say(f"{tags[result.status]} {result.name:40s} {result.detail}")
+        say(f"{tags[result.status]} {result.name:40s} {result.seconds:6.1f} s  {result.detail}")
         with self.results_lock:
             self.results.append(result)
             self.stopping = self.stopping or (self.args.first_failure and result.status == "FAIL")
@@ -156,11 +168,17 @@ class Runner:
         coverage, cover_points = [], []
         if self.args.coverage:
             coverage, cover_points = COVERAGE_FLAGS, COVER_POINTS.get(bench, [])
-        command = ["verilator"] + VERILATOR_FLAGS + coverage + [
+        quick = QUICK_FLAGS if self.args.quick_build else []
+        command = ["verilator"] + VERILATOR_FLAGS + quick + coverage + [
             "-j", str(self.args.jobs), "--top-module", f"tb_{bench}",
             "--Mdir", str(work), "-o", "sim"] + parameters + design + ["-f", bench_list] + cover_points
+        started = time.monotonic()
         code, output = run_command(command, self.build / "test" / "build" / f"{name}.log",
                                    self.args.build_timeout, self.root, self.env)
+        seconds = time.monotonic() - started
+        with self.results_lock:
+            self.build_seconds[name] = round(seconds, 1)
+        say(f"BUILD {name:40s} {seconds:.0f} s")
         if code is None:
             return None, f"build of {name} timed out after {self.args.build_timeout} s"
         if code != 0 or not (work / "sim").is_file():
@@ -210,10 +228,12 @@ class Runner:
             data.parent.mkdir(parents=True, exist_ok=True)
             data.unlink(missing_ok=True)
             arguments.append(f"+verilator+coverage+file+{os.path.relpath(data, self.root)}")
+        started = time.monotonic()
         code, output = run_command([str(binary)] + arguments,
                                    self.build / "test" / "runs" / f"{name.replace('/', '.')}.log",
                                    self.args.timeout, self.root, self.env)
         result = self.judge(name, code, output, known)
+        result.seconds = round(time.monotonic() - started, 1)
         result.log = str(self.build / "test" / "runs" / f"{name.replace('/', '.')}.log")
         self.record(result)
 
@@ -364,6 +384,7 @@ class Runner:
         summary = self.build / "test" / "summary.json"
         summary.parent.mkdir(parents=True, exist_ok=True)
         summary.write_text(json.dumps([vars(result) for result in self.results], indent=1))
+        (summary.parent / "builds.json").write_text(json.dumps(self.build_seconds, indent=1))
         passed = len(self.results) - len(failed)
         if not self.results:
             say("no test was selected")
@@ -383,6 +404,8 @@ def main():
     parser.add_argument("--watchdog", type=int, default=2000000, help="cycles, unless the case sets it")
     parser.add_argument("--unit-seed", type=int, default=1)
     parser.add_argument("--first-failure", action="store_true", help="start no run after the first failure")
+    parser.add_argument("--quick-build", action="store_true",
+                        help="builds that reuse unchanged objects through ccache")
     parser.add_argument("--coverage", metavar="DIR",
                         help="build with line and user coverage, one coverage file per run in DIR")
     args = parser.parse_args()
