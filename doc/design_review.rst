@@ -344,7 +344,9 @@ the faults below, so the proposal must change before it is built. The
        noise-only false-flag rate at one symbol leaves out the censoring
        (1.5e-5 per tone, not 6.1e-6).
      - low
-     - Recount, and state exactly what was counted.
+     - The counts were right, because a point's 208 channels are 52
+       packets of four receive antennas, so the proposal now says what each
+       count covers. The one-symbol rate is corrected.
      - A model run of the acceptance points that prints the census
 
 Four adjacent interferer tones at a fixed +20 dB on every antenna, at 0, 10
@@ -356,3 +358,14 @@ to zero with a threshold of at least 1, erasures on the same or other tones
 gave the specified result, every sum fits its width at the largest inputs,
 and the cycle cost recomputes as the proposal gives it (1,225 of 1,280 cycles
 at N = 64 and 7,473 of 9,000 at N = 512 in the worst case).
+
+A revised rule answers D1 to D6 in the model. A tone is raised on an antenna
+only when it also exceeds the threshold against the mean of its kept
+neighbours 4 to 7 tones away on either side, and a tone raised on any antenna
+is flagged on every antenna. In the model's acceptance points it meets the
+interference figure at all 56 points with a fixed and with a per-antenna
+faded interferer (worst +0.77 dB), and flags no clean tone with one, two or
+four streams at four symbols. Clean channels of 12 or more equal taps at N =
+64 are still flagged at a few tones of their main lobe. The revised rule
+costs 88 cycles at N = 64 (1,237 of 1,280 in the worst case) and needs a
+second review before its RTL is written.
