@@ -344,9 +344,9 @@ the faults below, so the proposal must change before it is built. The
        noise-only false-flag rate at one symbol leaves out the censoring
        (1.5e-5 per tone, not 6.1e-6).
      - low
-     - The counts were right, because a point's 208 channels are 52
-       packets of four receive antennas, so the proposal now says what each
-       count covers. The one-symbol rate is corrected.
+     - The counts were right, because a point's 208 channels are the 16
+       links of 13 packets, which have 52 receive antennas. The proposal now
+       says what each count covers. The one-symbol rate is corrected.
      - A model run of the acceptance points that prints the census
 
 Four adjacent interferer tones at a fixed +20 dB on every antenna, at 0, 10
