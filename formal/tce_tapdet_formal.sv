@@ -168,20 +168,64 @@ module tce_tapdet_formal
     end
   end
 
-`ifdef CHECK_NOISE_GAP
+`ifdef CHECK_NOISE
+  // Lemmas for the induction. Every pending block is in exactly one place on
+  // its way to the noise port, the watched block is where its age in the
+  // queue puts it, and the queue and divider counters are in range.
+  logic [COUNT_W-1:0] in_flight;
+  logic [COUNT_W-1:0] place;
+  logic               watch_seen;
+  logic [ LINK_W-1:0] watch_place_link;
+
+  function automatic void visit(input logic present, input logic [LINK_W-1:0] link);
+    if (present) begin
+      if (place == watch_ahead_r) begin
+        watch_seen = 1'b1;
+        watch_place_link = link;
+      end
+      place = place + 1'b1;
+    end
+  endfunction
+
+  always_comb begin
+    place = '0;
+    watch_seen = 1'b0;
+    watch_place_link = '0;
+    visit(noise_valid, noise.link);
+    visit(u_tapdet.u_noise.u_div.busy_r || u_tapdet.u_noise.u_div.done_r,
+          u_tapdet.u_noise.current_link_r);
+    for (int i = 0; i < 8; i++) begin
+      visit(4'(i) < u_tapdet.u_noise.count_r,
+            u_tapdet.u_noise.fifo_r[3'(u_tapdet.u_noise.rd_ptr_r + 3'(i))].link);
+    end
+    visit(u_tapdet.u_noise.push, u_tapdet.u_noise.push_entry.link);
+    visit(u_tapdet.u_noise.valid_2, u_tapdet.u_noise.link_2);
+    visit(u_tapdet.u_noise.valid_1, u_tapdet.u_noise.link_1);
+    for (int k = 6; k >= 1; k--) begin
+      visit(u_tapdet.valid_r[k] && u_tapdet.last_r[k], u_tapdet.info_r[k].link);
+    end
+    visit(u_tapdet.in_valid_r && u_tapdet.in_last_r, u_tapdet.info_hold_r.link);
+    in_flight = place;
+  end
+
   always_comb begin
     if (started_r && i_rst_n) begin
+      assert (in_flight == pending_r);
+      assert (u_tapdet.block_inverse_r == (open_r && open_inverse_r));
+      if (open_r && open_inverse_r) assert (u_tapdet.info_hold_r.link == open_link_r);
+      assert (u_tapdet.u_noise.count_r <= 4'd8);
+      assert (u_tapdet.u_noise.wr_ptr_r - u_tapdet.u_noise.rd_ptr_r
+          == u_tapdet.u_noise.count_r[2:0]);
+      assert (u_tapdet.u_noise.u_div.busy_r == (u_tapdet.u_noise.u_div.steps_left_r != '0));
+      assert (u_tapdet.u_noise.u_div.steps_left_r <= 4'd9);
+      assert (!(u_tapdet.u_noise.u_div.busy_r && u_tapdet.u_noise.u_div.done_r));
+      if (watch_r) assert (watch_seen && watch_place_link == watch_link_r);
+
+      // Contract
       assert (!noise_valid || pending_r != '0);
       assert (gap_r < GAP_W'(NOISE_GAP_MAX));
-    end
-  end
-`endif
-
-`ifdef CHECK_NOISE_ORDER
-  always_comb begin
-    if (started_r && i_rst_n && watch_r) begin
-      if (noise_valid && watch_ahead_r == '0) assert (noise.link == watch_link_r);
-      assert (watch_ahead_r < pending_r);
+      if (watch_r && noise_valid && watch_ahead_r == '0) assert (noise.link == watch_link_r);
+      if (watch_r) assert (watch_ahead_r < pending_r);
     end
   end
 `endif
