@@ -618,8 +618,10 @@ Formal proofs
 another, and stops at the first one that does not pass. A proof that ends
 undecided fails like a counterexample. Every proof here is unbounded. The
 ``abc pdr`` proofs hold in every reachable state, and the ``smtbmc`` proofs
-are by k-induction, whose depth (2 to 6) is the length of the induction
-window and not a limit on the cycles covered. Each harness but the counter
+are by k-induction, whose depth (2 to 6, and 36 for the tapdet noise run) is
+the length of the induction window and not a limit on the cycles covered.
+One run, ``tce_xform_bmc``, is bounded. It checks the engine contract for 64
+cycles after reset and is not a proof of it (see "Unit contracts"). Each harness but the counter
 proof's resets the design in its first cycle and lets reset come back at any
 later cycle. Yosys reads
 immediate assertions only, so each property is written in its harness as an
@@ -818,31 +820,39 @@ real units.
    * - Unit
      - Contract, checked as SVA in every top-level case and in the unit's own testbench
      - Figure
+     - Proof at N = 64 (see "Unit contracts")
    * - ``tce_refill``
      - a job offered on either channel is accepted within
      - 6 N/8 + 64 cycles
+     - none, simulation only
    * - ``tce_refill``
      - blocks start in acceptance order, each after at most this many idle
        feed cycles
      - 3 N/8 + 48 cycles
+     - none, simulation only
    * - ``tce_refill``
      - excision results in order, each within this many cycles of its
        acceptance or the previous result
      - 6 N/8 + 64 cycles
+     - none, simulation only
    * - ``tce_xform``
      - whole blocks in order, the first word after the last input word and
        within this many cycles of the first
      - 2 N/8 + 32 cycles
+     - bounded only, ``tce_xform_bmc`` (not a proof)
    * - ``tce_tapdet``
      - one decision per inverse block, after its last word
      - exactly 8 cycles
+     - ``tce_tapdet_decision``
    * - ``tce_tapdet``
      - one noise result per inverse block, in order, within this many cycles
        of its last word or the previous result
      - 32 cycles
+     - ``tce_tapdet_noise``, with at most 9 inverse blocks waiting
    * - ``tce_tapdet``
      - the antenna step answered within
      - 16 cycles
+     - ``tce_tapdet_antenna``
 
 ``tce_seq`` proves by k-induction (depth 3) that a QUEUED bank enters PROCESS
 within 4 cycles when none is processing, that its start and done pulses are
@@ -861,8 +871,9 @@ tone. Ingest claims, aborts and queues the other bank freely, which includes
 an abort between two training symbols while a bank processes, and the output
 drains at will. It leaves out other sizes, more than four links, three or
 four iterations, the one-bank build, the contents of jobs and results, and
-the inside of refill, the engine and tapdet, whose contracts are checked in
-simulation only. The window rule is argued from those contracts, and
+the inside of refill and the engine, whose contracts are checked in
+simulation only, and the inside of tapdet, whose contracts are proved at N =
+64 (see "Unit contracts"). The window rule is argued from those contracts, and
 ``a_answer_window`` in ``tce_seq`` checks it in every case. The bank proof
 keeps its own abstract bounds (8 cycles for ingest and processing) and counts
 from the claim. ``tce_bank_chain`` carries the unit figures instead. It runs
@@ -896,6 +907,99 @@ packet's TLAST, and READY and DRAIN count only cycles with the sink ready. A
 source or sink that stops therefore never fires the check, and it is armed
 in every case. Its bounds are loose (170,274 cycles at 4x4, N = 512 and three
 iterations), so it finds hangs, not slowness.
+
+Unit contracts
+~~~~~~~~~~~~~~
+
+The tapdet contracts are proved on the real unit at N = 64. The harness
+(``formal/tce_tapdet_formal.sv``) instantiates ``tce_tapdet`` with its
+submodules, resets it in the first cycle and lets reset return at any later
+cycle. Sample data, exponents, tags, the link inputs of the antenna step and
+every configuration field are free in every cycle. None of the contracts reads
+them, so the script flattens the design, maps it to gates and removes every
+gate outside the cone of the assertions and assumptions. This cuts the
+squares, the products, the tap scan and the dividend and divisor paths of the
+divider, which leaves about 200 flops. The harness assumes only these input
+rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Given by
+   * - A block opens on a word with ``i_first`` while no block is open, every
+       later word of it comes without ``i_first``, and it closes on
+       ``i_last``. A block has at least 8 words.
+     - ``tce_xform``, which returns whole blocks of N/8 words with the tag on
+       the first word (N is at least 64)
+   * - ``i_antenna_start`` only while no antenna step is open
+     - ``tce_seq``, which raises it only in ``SEQ_ANTENNA`` and waits for the
+       answer in ``SEQ_ANTENNA_WAIT``
+   * - At most 9 inverse blocks have ended without their noise result
+     - not proved. The sequencer's records allow two noise results pending
+       per link (see below).
+
+The three runs prove the three contracts of the table above.
+
+* ``tce_tapdet_decision`` (``abc pdr``) shows that ``o_decision_valid`` is
+  high exactly 8 cycles after the last word of each inverse block and at no
+  other time, and that the decision carries the link of that block.
+* ``tce_tapdet_antenna`` (``abc pdr``) shows that the antenna result comes
+  only for an open step and within 16 cycles of ``i_antenna_start``. It comes
+  after 11.
+* ``tce_tapdet_noise`` (k-induction, depth 36) shows that a noise result
+  comes only while an inverse block is waiting for it, that the count of
+  cycles with a block waiting and no result stays below 32, and that the
+  results come in block order. For the order, the harness watches one block,
+  chosen freely at its last word, and counts the older blocks still waiting.
+  The result that comes once they have left carries the watched block's
+  link. Hand-written lemmas make the induction close: the count of waiting
+  blocks equals the blocks held in the scan pipeline, the noise pipeline, the
+  request queue, the divider and the output register, the watched block sits
+  at its place in that order, and the queue pointers and divider steps are in
+  range. The lemmas read the unit's registers by hierarchical name, so this
+  run reads the RTL and the harness together with ``SYNTHESIS`` defined,
+  which leaves out the unit's own concurrent assertions. The gap is at most
+  21 cycles from the last word when the divider is idle, and 10 cycles
+  between results when requests queue.
+
+The rate rule is needed because the divider takes 10 cycles a request while
+an inverse block at N = 64 can end every 8 cycles, and the request queue holds
+8. With at most 9 blocks waiting, the queue never overflows. The sequencer
+does not bound this count by itself. Its link records allow up to two noise
+results pending per link, and the order assertion in ``tce_tapdet`` allows 32
+blocks waiting. In practice each link's inverse blocks are separated by its
+forward block on the same engine, so the inverse blocks reach the divider at
+no more than half the engine's block rate. No proof covers that. In
+simulation the queue assertions in ``tce_tapdet_noise`` check it in every
+case (see the README's known issues).
+
+Planted faults in copies of the unit show that each run can fail: the decision taken from pipeline stage 5 in place of stage 6
+(``tce_tapdet_decision``), the antenna pipeline lengthened from 6 to 13 stages
+(``tce_tapdet_antenna``), the request queue read one entry ahead of its read
+pointer, a divider 12 steps longer, and a queue that starts the divider only with two
+requests waiting (all ``tce_tapdet_noise``). The first four gave a
+counterexample from reset, the first noise fault on the watched-block lemma
+and the second on the divider-step lemma. The third left the gap assertion
+unproved, because its induction step failed and its first violation lies past
+the base-case depth, so ``make formal`` fails on it as well.
+
+The engine contract has a bounded run only. ``tce_xform_bmc`` checks it at N =
+64 with free samples and tags and whole input blocks of 8 consecutive words,
+for the first 64 cycles after reset (``abc bmc3``). That is a bounded result
+and not a proof of the contract. The same harness
+(``formal/tce_xform_formal.sv``) was run once with ``abc pdr`` in place of the
+bounded engine, outside ``make formal``, and did not decide in 400 s. After the gate-level cut, the cone still holds
+about 1,100 flops: the tag delay lines of every delay-feedback stage, including
+those bypassed at N = 64, and the reorder buffer's control. An induction proof
+needs lemmas that tie the delay lines to the blocks in flight, which were not
+written.
+
+The refill contracts have no proof. ``tce_refill`` has seven submodules, two
+job channels with their own queues and a slot schedule on the engine input,
+and its figures come from queue depths and the largest waits seen in
+simulation. A harness needs the sequencer's job rules on both channels and
+lemmas for each queue, and this was not attempted.
 
 Counters and status bits
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1087,6 +1191,22 @@ it.
      - k-induction, depth 3
      - pass
      - 1 s
+   * - ``tce_tapdet_decision``
+     - abc pdr
+     - pass
+     - 3 s
+   * - ``tce_tapdet_antenna``
+     - abc pdr
+     - pass
+     - 3 s
+   * - ``tce_tapdet_noise``
+     - k-induction, depth 36
+     - pass
+     - 68 s
+   * - ``tce_xform_bmc``
+     - bounded, ``abc bmc3``, 64 cycles (not a proof)
+     - no counterexample within 64 cycles
+     - 43 s
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~

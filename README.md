@@ -79,7 +79,7 @@ Other targets:
 | `make pnr` | the OpenROAD flow to routing |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
-| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress, the block exponents, and the register counters and status bits |
+| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress, the tapdet contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the engine contract |
 | `make coverage` | `make test`, then `make coverage-report` |
 | `make coverage-report` | line and branch coverage of the last `make test`, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
@@ -158,7 +158,8 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), see known issues | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership and progress with the unit figures, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, block exponents, register counters and status bits | proved, unbounded | all 17 proofs pass in TIME_FORMAL | `make formal` |
+| Formal proofs: bank ownership and progress with the unit figures, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, tapdet contracts (decision latency, noise order and gap, antenna step, N = 64), block exponents, register counters and status bits | proved, unbounded | all 20 proofs pass in TIME_FORMAL | `make formal` |
+| Engine contract of the sequencer proof (whole blocks in order, latency 2 N/8 + 32), N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement | `make synth` |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed | `make netlist` (reset check) |
@@ -231,8 +232,18 @@ feature or check not yet built.
   two banks. The output proofs run at N = 64 and two banks. Larger N, more
   links, three or four iterations and the `NUM_BANKS = 1` build are covered
   by simulation alone, including the same properties as concurrent SVA.
-- The refill contract bounds (feed gap and excision gap) come from queue
-  depths and the largest waits seen in simulation, not from a proof of refill.
+- Of the unit contracts that the sequencer proof assumes, only the tapdet
+  ones are proved, at N = 64. The refill contract bounds (acceptance, feed
+  gap and excision gap) come from queue depths and the largest waits seen in
+  simulation, and no proof of refill was attempted. The engine contract has
+  a bounded run of 64 cycles from reset only, because `abc pdr` did not
+  decide it in 400 s and the lemmas an induction needs are not written.
+- The tapdet noise proof assumes that at most 9 inverse blocks wait for their
+  noise result, because the divider takes 10 cycles a request and its queue
+  holds 8. The sequencer allows two pending noise results per link and does
+  not bound the total, so this rule rests on the pace of the engine (each
+  link's inverse blocks are separated by its forward block) and on the queue
+  assertions in simulation, not on a proof.
 - The block exponent proofs cover the units that form each exponent (e_LS,
   e_F and e_X in refill, the engine's output exponent, A(r) in ingest). The
   exponents that the sequencer and refill only carry between units are
