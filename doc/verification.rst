@@ -945,8 +945,7 @@ The three runs prove the three contracts of the table above.
   high exactly 8 cycles after the last word of each inverse block and at no
   other time, and that the decision carries the link of that block.
 * ``tce_tapdet_antenna`` (``abc pdr``) shows that the antenna result comes
-  only for an open step and within 16 cycles of ``i_antenna_start``. It comes
-  after 11.
+  only for an open step and within 16 cycles of ``i_antenna_start``.
 * ``tce_tapdet_noise`` (k-induction, depth 36) shows that a noise result
   comes only while an inverse block is waiting for it, that the count of
   cycles with a block waiting and no result stays below 32, and that the
@@ -968,32 +967,53 @@ an inverse block at N = 64 can end every 8 cycles, and the request queue holds
 8. With at most 9 blocks waiting, the queue never overflows. The sequencer
 does not bound this count by itself. Its link records allow up to two noise
 results pending per link, and the order assertion in ``tce_tapdet`` allows 32
-blocks waiting. In practice each link's inverse blocks are separated by its
-forward block on the same engine, so the inverse blocks reach the divider at
-no more than half the engine's block rate. No proof covers that. In
-simulation the queue assertions in ``tce_tapdet_noise`` check it in every
-case (see the README's known issues).
-
-Planted faults in copies of the unit show that each run can fail: the decision taken from pipeline stage 5 in place of stage 6
-(``tce_tapdet_decision``), the antenna pipeline lengthened from 6 to 13 stages
-(``tce_tapdet_antenna``), the request queue read one entry ahead of its read
-pointer, a divider 12 steps longer, and a queue that starts the divider only with two
-requests waiting (all ``tce_tapdet_noise``). The first four gave a
-counterexample from reset, the first noise fault on the watched-block lemma
-and the second on the divider-step lemma. The third left the gap assertion
-unproved, because its induction step failed and its first violation lies past
-the base-case depth, so ``make formal`` fails on it as well.
+blocks waiting. What should keep the count low is that a link's next inverse
+block comes only after its forward block has passed the same engine, so
+inverse blocks reach the divider at about half the engine's block rate or
+less. That argument was not checked against the sequencer, and no proof
+covers it. In simulation the queue assertions in ``tce_tapdet_noise`` check
+the queue in every case (see the README's known issues).
 
 The engine contract has a bounded run only. ``tce_xform_bmc`` checks it at N =
 64 with free samples and tags and whole input blocks of 8 consecutive words,
 for the first 64 cycles after reset (``abc bmc3``). That is a bounded result
 and not a proof of the contract. The same harness
-(``formal/tce_xform_formal.sv``) was run once with ``abc pdr`` in place of the
-bounded engine, outside ``make formal``, and did not decide in 400 s. After the gate-level cut, the cone still holds
-about 1,100 flops: the tag delay lines of every delay-feedback stage, including
-those bypassed at N = 64, and the reorder buffer's control. An induction proof
+(``formal/tce_xform_formal.sv``) was run once with ``abc pdr`` in place of
+the bounded engine, outside ``make formal``, and did not decide in 400 s.
+After the gate-level cut, the cone still holds about 1,100 flops: the tag
+delay lines of every delay-feedback stage, including those bypassed at N =
+64, and the control of the reorder buffer. An induction proof
 needs lemmas that tie the delay lines to the blocks in flight, which were not
 written.
+
+Planted faults show that each run can fail. They are deliberate test bugs,
+each applied to a copy of one file outside the repository.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Run
+     - Result
+   * - decision taken from pipeline stage 5 in place of stage 6
+     - ``tce_tapdet_decision``
+     - counterexample from reset
+   * - antenna pipeline of 13 stages in place of 6
+     - ``tce_tapdet_antenna``
+     - counterexample from reset
+   * - request queue read one entry past its read pointer
+     - ``tce_tapdet_noise``
+     - counterexample from reset, on the watched-block lemma
+   * - divider 12 steps longer
+     - ``tce_tapdet_noise``
+     - counterexample from reset, on the divider-step lemma
+   * - divider started only with two requests queued
+     - ``tce_tapdet_noise``
+     - unproved: the induction step fails on the gap, whose first violation
+       lies past the base-case depth, so ``make formal`` fails
+   * - engine tag queue read at its write pointer
+     - ``tce_xform_bmc``
+     - counterexample, a block leaves with another block's tag at cycle 34
 
 The refill contracts have no proof. ``tce_refill`` has seven submodules, two
 job channels with their own queues and a slot schedule on the engine input,

@@ -15,18 +15,18 @@ module tce_tapdet_formal
     input logic i_clk,
     input logic i_rst_n,
 
-    input cfg_t                       i_cfg,
-    input logic                       i_valid,
-    input logic                       i_first,
-    input logic                       i_last,
-    input word_t                      i_data,
-    input logic       [ WORD_W-1:0]   i_word,
-    input xform_tag_t                 i_tag,
-    input exp_t                       i_exp,
-    input logic                       i_antenna_start,
-    input float_t     [  LINKS-1:0]   i_link_sigma2,
-    input logic       [  LINKS-1:0]   i_link_no_tones,
-    input logic                       i_watch
+    input cfg_t                    i_cfg,
+    input logic                    i_valid,
+    input logic                    i_first,
+    input logic                    i_last,
+    input word_t                   i_data,
+    input logic       [WORD_W-1:0] i_word,
+    input xform_tag_t              i_tag,
+    input exp_t                    i_exp,
+    input logic                    i_antenna_start,
+    input float_t     [ LINKS-1:0] i_link_sigma2,
+    input logic       [ LINKS-1:0] i_link_no_tones,
+    input logic                    i_watch
 );
 
   localparam int WORDS_MIN = 8;
@@ -36,12 +36,12 @@ module tce_tapdet_formal
   localparam int COUNT_W = 5;
   localparam int GAP_W = 6;
 
-  logic                decision_valid;
-  decision_t           decision;
-  logic                noise_valid;
-  noise_t              noise;
-  logic                antenna_valid;
-  float_t [NRX_MAX-1:0] antenna_noise;
+  logic                    decision_valid;
+  decision_t               decision;
+  logic                    noise_valid;
+  noise_t                  noise;
+  logic                    antenna_valid;
+  float_t    [NRX_MAX-1:0] antenna_noise;
 
   tce_tapdet u_tapdet (
       .i_clk           (i_clk),
@@ -75,12 +75,12 @@ module tce_tapdet_formal
   end
 
   // Engine framing
-  logic                   open_r;
-  logic                   open_inverse_r;
-  logic [   LINK_W-1:0]   open_link_r;
-  logic [          3:0]   words_r;
-  logic                   inverse_end;
-  logic [   LINK_W-1:0]   end_link;
+  logic              open_r;
+  logic              open_inverse_r;
+  logic [LINK_W-1:0] open_link_r;
+  logic [       3:0] words_r;
+  logic              inverse_end;
+  logic [LINK_W-1:0] end_link;
 
   assign inverse_end = i_valid && i_last && (i_first ? i_tag.inverse : open_inverse_r);
   assign end_link = i_first ? i_tag.link : open_link_r;
@@ -196,7 +196,7 @@ module tce_tapdet_formal
           u_tapdet.u_noise.current_link_r);
     for (int i = 0; i < 8; i++) begin
       visit(4'(i) < u_tapdet.u_noise.count_r,
-            u_tapdet.u_noise.fifo_r[3'(u_tapdet.u_noise.rd_ptr_r + 3'(i))].link);
+            u_tapdet.u_noise.fifo_r[3'(u_tapdet.u_noise.rd_ptr_r+3'(i))].link);
     end
     visit(u_tapdet.u_noise.push, u_tapdet.u_noise.push_entry.link);
     visit(u_tapdet.u_noise.valid_2, u_tapdet.u_noise.link_2);
@@ -231,8 +231,8 @@ module tce_tapdet_formal
 `endif
 
   // Antenna step
-  logic                 antenna_open_r;
-  logic [GAP_W-1:0]     antenna_wait_r;
+  logic             antenna_open_r;
+  logic [GAP_W-1:0] antenna_wait_r;
 
   always_comb begin
     if (i_rst_n && i_antenna_start) assume (!antenna_open_r);

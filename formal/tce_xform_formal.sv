@@ -65,8 +65,11 @@ module tce_xform_formal
 
   always_comb begin
     if (i_rst_n) begin
-      if (in_left_r != '0) assume (i_valid && !i_first);
-      else assume (!i_valid || i_first);
+      if (in_left_r != '0) begin
+        assume (i_valid && !i_first);
+      end else begin
+        assume (!i_valid || i_first);
+      end
     end
   end
 
@@ -101,11 +104,11 @@ module tce_xform_formal
   end
 
   // Watched block
-  logic                watch_r;
-  logic [COUNT_W-1:0]  watch_ahead_r;
-  logic [ LINK_W-1:0]  watch_link_r;
-  logic                watch_inverse_r;
-  logic [  AGE_W-1:0]  watch_age_r;
+  logic               watch_r;
+  logic [COUNT_W-1:0] watch_ahead_r;
+  logic [ LINK_W-1:0] watch_link_r;
+  logic               watch_inverse_r;
+  logic [  AGE_W-1:0] watch_age_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
