@@ -820,7 +820,7 @@ real units.
    * - Unit
      - Contract, checked as SVA in every top-level case and in the unit's own testbench
      - Figure
-     - Proof at N = 64 (see "Unit contracts")
+     - Proof (see "Unit contracts")
    * - ``tce_refill``
      - a job offered on either channel is accepted within
      - 6 N/8 + 64 cycles
@@ -872,8 +872,8 @@ an abort between two training symbols while a bank processes, and the output
 drains at will. It leaves out other sizes, more than four links, three or
 four iterations, the one-bank build, the contents of jobs and results, and
 the inside of refill and the engine, whose contracts are checked in
-simulation only, and the inside of tapdet, whose contracts are proved at N =
-64 (see "Unit contracts"). The window rule is argued from those contracts, and
+simulation only, and the inside of tapdet, whose contracts are proved apart
+(see "Unit contracts"). The window rule is argued from those contracts, and
 ``a_answer_window`` in ``tce_seq`` checks it in every case. The bank proof
 keeps its own abstract bounds (8 cycles for ingest and processing) and counts
 from the claim. ``tce_bank_chain`` carries the unit figures instead. It runs
@@ -911,7 +911,7 @@ iterations), so it finds hangs, not slowness.
 Unit contracts
 ~~~~~~~~~~~~~~
 
-The tapdet contracts are proved on the real unit at N = 64. The harness
+The tapdet contracts are proved on the real unit for every size. The harness
 (``formal/tce_tapdet_formal.sv``) instantiates ``tce_tapdet`` with its
 submodules, resets it in the first cycle and lets reset return at any later
 cycle. Sample data, exponents, tags, the link inputs of the antenna step and
@@ -919,8 +919,9 @@ every configuration field are free in every cycle. None of the contracts reads
 them, so the script flattens the design, maps it to gates and removes every
 gate outside the cone of the assertions and assumptions. This cuts the
 squares, the products, the tap scan and the dividend and divisor paths of the
-divider, which leaves about 200 flops. The harness assumes only these input
-rules:
+divider, which leaves about 200 flops. The size is one of the free
+configuration fields, and a block needs only 8 words or more, so the runs
+cover N = 64 to 512 at once. The harness assumes only these input rules:
 
 .. list-table::
    :header-rows: 1

@@ -93,7 +93,7 @@ layout runs and other jobs at the same time (load average about 15).
 
 | Step | Wall time | Make target |
 | --- | --- | --- |
-| Formal proofs, lint and elaboration, two at a time | 2 min 49 s | `make ci` (first step) |
+| Formal proofs, lint and elaboration, two at a time (before the tapdet and engine contract runs were added, which take about 2 min more one at a time) | 2 min 49 s | `make ci` (first step) |
 | Catching tests of the mutant table on the unchanged tree | 1 min 43 s | `make mutants` |
 | 30 mutant rows, two at a time, with the eqy proof of M23 | 6 min 45 s | `make mutants` |
 | Every test, built with coverage | 4 min 5 s | `make test` |
@@ -158,7 +158,7 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), see known issues | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership and progress with the unit figures, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, tapdet contracts (decision latency, noise order and gap, antenna step, N = 64), block exponents, register counters and status bits | proved, unbounded | all 20 proofs pass in TIME_FORMAL | `make formal` |
+| Formal proofs: bank ownership and progress with the unit figures, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, tapdet contracts (decision latency, noise order and gap, antenna step, every size), block exponents, register counters and status bits | proved, unbounded | all 20 proofs pass in TIME_FORMAL | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order, latency 2 N/8 + 32), N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement | `make synth` |
@@ -233,7 +233,7 @@ feature or check not yet built.
   links, three or four iterations and the `NUM_BANKS = 1` build are covered
   by simulation alone, including the same properties as concurrent SVA.
 - Of the unit contracts that the sequencer proof assumes, only the tapdet
-  ones are proved, at N = 64. The refill contract bounds (acceptance, feed
+  ones are proved. The refill contract bounds (acceptance, feed
   gap and excision gap) come from queue depths and the largest waits seen in
   simulation, and no proof of refill was attempted. The engine contract has
   a bounded run of 64 cycles from reset only, because `abc pdr` did not
