@@ -1131,8 +1131,9 @@ Results
 ~~~~~~~
 
 These times are per proof. ``make formal`` runs ``JOBS`` proofs at a time,
-and in CI the proofs share the two slots with lint and elaboration. All 17
-proofs passed in TIME_FORMAL on a machine shared with other jobs. The ``abc
+and in CI the proofs share the two slots with lint and elaboration. All 20
+proofs and the bounded run passed in 3 min 30 s of ``make formal JOBS=2`` on
+a machine shared with other jobs. The ``abc
 pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
 before the claim-order assertion was added, and between 117 s and 157 s with
 it.
@@ -1223,7 +1224,7 @@ it.
    * - ``tce_tapdet_noise``
      - k-induction, depth 36
      - pass
-     - 68 s
+     - 68 s alone, 88 s in ``make formal``
    * - ``tce_xform_bmc``
      - bounded, ``abc bmc3``, 64 cycles (not a proof)
      - no counterexample within 64 cycles
