@@ -241,9 +241,10 @@ feature or check not yet built.
 - The tapdet noise proof assumes that at most 9 inverse blocks wait for their
   noise result, because the divider takes 10 cycles a request and its queue
   holds 8. The sequencer allows two pending noise results per link and does
-  not bound the total, so this rule rests on the pace of the engine (each
-  link's inverse blocks are separated by its forward block) and on the queue
-  assertions in simulation, not on a proof.
+  not bound the total. The rule is expected to hold because a link's next
+  inverse block follows its forward block through the same engine, but that
+  was not checked against the sequencer. Only the queue assertions in
+  simulation cover it.
 - The block exponent proofs cover the units that form each exponent (e_LS,
   e_F and e_X in refill, the engine's output exponent, A(r) in ingest). The
   exponents that the sequencer and refill only carry between units are
