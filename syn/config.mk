@@ -9,6 +9,7 @@ ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 RUN_LIST_tce_layout_rotate = rtl/tce_xform.f
 RUN_LIST_tce_layout_sdf = rtl/tce_xform.f
 RUN_LIST_tce_layout_tapdet = rtl/tce_tapdet.f
+RUN_LIST_tce_layout_ingest = rtl/tce_ingest.f
 
 WRAPPER := $(wildcard $(SYN_DIR)/$(UNIT).sv)
 
