@@ -154,11 +154,116 @@ The model alone (`make model`) shows the same accuracy and tap-count
 results on one link with one symbol. The synthesis slack is the flow's
 estimate before placement, with no wires and no clock tree.
 
+## Layout
+
+The whole block synthesizes to 666,918 cells (`make synth`), far more than
+one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
+about 0.3 to 0.4 GB per 1,000 cells, and about 30,000 cells route in an
+hour. `make pnr UNIT=...` therefore lays out one unit, one submodule or one
+layout wrapper per run. A unit of up to about 40,000 cells is laid out whole.
+A larger unit is laid out as its submodules, and where a submodule repeats
+the same lane eight times, a wrapper in `syn/` drives and observes one or
+two lanes and ties the others to zero, so that synthesis removes them. Every
+path that remains keeps its width and its pipeline depth, and only the
+repetition is cut. A submodule run uses the module's default parameters,
+which are those of its instance.
+
+Every run uses the same `syn/config.mk` and `syn/constraint.sdc`. The clock
+is 3,125 ps (320 MHz) and every input and output port has a maximum delay
+of 30% and a minimum delay of 5% of the period. Setup is timed at the slow
+corner (WC) and hold at the fast corner (BC). There are no timing
+exceptions and no multicycle paths. A wrapper is flattened in synthesis, and
+the other runs keep the hierarchy.
+
+| Unit | Cells (`make synth UNIT=...`) | Runs of `make pnr UNIT=...`, cells | Left out of the runs |
+| --- | --- | --- | --- |
+| tce_ingest | 60,628 | `tce_ingest_ls` 28,667, `tce_layout_ingest` 27,501 | antennas 1 to 3 of the beat rotation, gathering and saturation checks |
+| tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
+| tce_refill | 107,514 | `tce_refill_interp` 48,058, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546 | the unit's own logic, about 3,800 cells (block order, feed scheduling, the refill feed and the engine input register) |
+| tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_xform_cross` 41,213, `tce_xform_reorder` 13,217 and 8 macros | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and the engine's own logic (input stage, tag queue, size register and the stage bypass for smaller N) |
+| tce_tapdet | 59,692 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 30,786 | tap lanes 0 to 5 (their squares, pair sums and three-tap energies) |
+| tce_seq | 25,476 | `tce_seq` | nothing |
+| tce_out | 19,654 | `tce_out` | nothing |
+| tce_csr | 37,465 | `tce_csr` | nothing |
+
+The wrappers are these:
+
+- `tce_layout_sdf` keeps lane 7 of each of the six delay-feedback stages,
+  with its delay line, its W8 or -j rotation and its tag line.
+- `tce_layout_rotate` keeps lane 7 of the lane twiddle and of the cross-lane
+  twiddle, with its table and its three register stages. Each twiddle stage
+  is eight identical lanes of four multipliers, about 75,000 cells.
+- `tce_layout_tapdet` keeps tap lanes 6 and 7 of the tap detector. The pair
+  and neighbour sums of those lanes remain real adders, and the block
+  accumulators, threshold, decision and both noise submodules are whole.
+- `tce_layout_ingest` keeps antenna 0 of the tone input and lane 7 of the
+  least-squares despreading. The beat checks, packet state, tone-map and
+  training lookups, erasure record, bank records and the start-of-packet
+  check (`tce_ingest_cover`, which is combinational and has no run of its
+  own) are whole. All eight despreading lanes are laid out by
+  `tce_ingest_ls`.
+
+`syn/report.py` prints one row per run from the flow's reports. It fails on
+a missing report or section, on negative setup or hold slack at either
+corner, on a router DRC violation and on an unrouted net.
+
+No run has finished yet. These runs have no figures:
+
+| `make pnr UNIT=...` | Cells | Reached |
+| --- | --- | --- |
+| `tce_out` | 19,654 | clock tree synthesis |
+| `tce_tapdet_noise` | 8,024 | detailed routing |
+| `tce_layout_rotate` | 20,699 | not started |
+| `tce_seq` | 25,476 | not started |
+| `tce_mem` | 25,782 | not started |
+| `tce_ingest_ls` | 28,667 | not started |
+| `tce_tapdet_antenna` | 7,577 | not started |
+| `tce_xform_reorder` | 13,217 | not started |
+| `tce_layout_sdf` | 14,695 | not started |
+| `tce_refill_front` | 14,892 | not started |
+| `tce_refill_jobs` | 1,059 | not started |
+| `tce_refill_forward` | 1,938 | not started |
+| `tce_refill_threshold` | 3,907 | not started |
+| `tce_refill_reader` | 546 | not started |
+| `tce_refill_excise` | 33,075 | not started |
+| `tce_csr` | 37,465 | not started |
+| `tce_xform_cross` | 41,213 | not started |
+| `tce_layout_ingest` | 27,501 | not started |
+| `tce_layout_tapdet` | 30,786 | not started |
+| `tce_refill_interp` | 48,058 | not started |
+
+What `make pnr` does not cover:
+
+- The lanes that the wrappers tie off: lanes 0 to 6 of the engine's
+  delay-feedback and twiddle stages, antennas 1 to 3 of the tone input's
+  beat path and tap lanes 0 to 5 of the tap detector. Each is a copy of a
+  lane that is laid out.
+- The own logic of `tce_xform` and of `tce_refill`. Both units are too large
+  to lay out whole, and their own logic cannot be laid out apart from their
+  submodules without changing the RTL.
+- The paths between units. `tce_top` has no logic of its own, but every
+  unit is timed alone against the port delays of `syn/constraint.sdc`, so a
+  path that leaves one unit and enters another is not timed end to end.
+  The unit checks cover such a path only where one of its ends is a
+  register that drives or samples the port directly.
+- The whole block as one floorplan, with its macro placement, power grid and
+  clock tree.
+
 ## Known issues
 
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
+- Layout (`make pnr`) has no routed figure yet. The runs of the Layout
+  section that have not finished are listed there, and the release needs
+  every one of them routed with no negative slack, no DRC violation and no
+  unrouted net.
+- Layout does not cover the own logic of `tce_xform` (input stage, tag
+  queue, size register and stage bypass) or of `tce_refill` (about 3,800
+  cells), because neither unit fits one run and the own logic cannot be
+  separated from the submodules.
+- Paths between units are timed only against each unit's port delays, not
+  end to end, because the whole block is never laid out as one.
 - Interference (`make accept`): with exactly three iterations, 28 of 56
   points are more than 1 dB worse than without the interferer. A pass that
   excises restarts from the interpolated spectrum, so the jammed link gets
