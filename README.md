@@ -75,7 +75,7 @@ is missing and calls exactly this command. Other targets:
 | `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate) |
 | `make accept` | acceptance runs on the RTL (long, outside CI) |
 | `make synth` | ASAP7 synthesis and timing at 320 MHz (`UNIT=tce_xform` for the engine alone) |
-| `make pnr` | the OpenROAD flow to routing |
+| `make pnr` | the OpenROAD flow to routing for one run of the layout plan (`UNIT=...`), then `syn/report.py` |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
 | `make formal` | SymbiYosys proofs of the bank state machine, ingest progress and bank pulses, and output order, transport and drain progress |
