@@ -161,9 +161,10 @@ one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
 about 0.3 to 0.4 GB per 1,000 cells, and about 30,000 cells route in an
 hour. `make pnr UNIT=...` therefore lays out one unit, one submodule or one
 layout wrapper per run. A unit of up to about 40,000 cells is laid out whole.
-A larger unit is laid out as its submodules, and where a submodule repeats
-the same lane eight times, a wrapper in `syn/` drives and observes one or
-two lanes and ties the others to zero, so that synthesis removes them. Every
+A larger unit is laid out as its submodules. Where a unit or a submodule
+repeats one lane (eight transform or tap lanes, four antennas), a wrapper in
+`syn/` drives and observes one or two lanes and ties the others to zero, so
+that synthesis removes them. Every
 path that remains keeps its width and its pipeline depth, and only the
 repetition is cut. A submodule run uses the module's default parameters,
 which are those of its instance.
@@ -192,7 +193,7 @@ The wrappers are these:
   with its delay line, its W8 or -j rotation and its tag line.
 - `tce_layout_rotate` keeps lane 7 of the lane twiddle and of the cross-lane
   twiddle, with its table and its three register stages. Each twiddle stage
-  is eight identical lanes of four multipliers, about 75,000 cells.
+  is eight identical lanes of four multipliers, 73,000 and 77,000 cells.
 - `tce_layout_tapdet` keeps tap lanes 6 and 7 of the tap detector. The pair
   and neighbour sums of those lanes remain real adders, and the block
   accumulators, threshold, decision and both noise submodules are whole.
