@@ -208,17 +208,24 @@ The wrappers are these:
 a missing report or section, on negative setup or hold slack at either
 corner, on a router DRC violation and on an unrouted net.
 
-No run has finished yet. These runs have no figures:
+These are the routed runs, each row as `syn/report.py` prints it after
+`make pnr UNIT=...`. Peak memory and wall time are summed over the flow's
+steps, on a machine shared with other jobs.
+
+| `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1394.1 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.6 GB | 76 min |
+
+These runs have not finished and have no figures yet:
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_out` | 19,654 | clock tree synthesis |
-| `tce_tapdet_noise` | 8,024 | detailed routing |
+| `tce_out` | 19,654 | detailed routing |
 | `tce_layout_rotate` | 20,699 | not started |
 | `tce_seq` | 25,476 | not started |
 | `tce_mem` | 25,782 | not started |
 | `tce_ingest_ls` | 28,667 | not started |
-| `tce_tapdet_antenna` | 7,577 | not started |
+| `tce_tapdet_antenna` | 7,577 | synthesis |
 | `tce_xform_reorder` | 13,217 | not started |
 | `tce_layout_sdf` | 14,695 | not started |
 | `tce_refill_front` | 14,892 | not started |
@@ -255,10 +262,9 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has no routed figure yet. The runs of the Layout
-  section that have not finished are listed there, and the release needs
-  every one of them routed with no negative slack, no DRC violation and no
-  unrouted net.
+- Layout (`make pnr`) has routed 1 of its 20 runs. The others are listed in
+  the Layout section, and the release needs every one of them routed with
+  no negative slack, no DRC violation and no unrouted net.
 - Layout does not cover the own logic of `tce_xform` (input stage, tag
   queue, size register and stage bypass) or of `tce_refill` (about 3,800
   cells), because neither unit fits one run and the own logic cannot be
