@@ -10,6 +10,7 @@ RUN_LIST_tce_layout_rotate = rtl/tce_xform.f
 RUN_LIST_tce_layout_sdf = rtl/tce_xform.f
 RUN_LIST_tce_layout_tapdet = rtl/tce_tapdet.f
 RUN_LIST_tce_layout_ingest = rtl/tce_ingest.f
+RUN_LIST_tce_layout_refill = rtl/tce_refill.f
 
 WRAPPER := $(wildcard $(SYN_DIR)/$(UNIT).sv)
 
