@@ -180,7 +180,7 @@ the other runs keep the hierarchy.
 | --- | --- | --- | --- |
 | tce_ingest | 60,628 | `tce_ingest_ls` 28,667, `tce_layout_ingest` 27,501 | antennas 1 to 3 of the beat rotation, gathering and saturation checks |
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
-| tce_refill | 107,514 | `tce_refill_interp` 48,058, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546 | the unit's own logic, about 3,800 cells (block order, feed scheduling, the refill feed and the engine input register) |
+| tce_refill | 107,514 | `tce_refill_interp` 48,058, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_xform_cross` 41,213, `tce_xform_reorder` 13,217 and 8 macros | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and the engine's own logic (input stage, tag queue, size register and the stage bypass for smaller N) |
 | tce_tapdet | 59,692 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 30,786 | tap lanes 0 to 5 (their squares, pair sums and three-tap energies) |
 | tce_seq | 25,476 | `tce_seq` | nothing |
@@ -197,6 +197,11 @@ The wrappers are these:
 - `tce_layout_tapdet` keeps tap lanes 6 and 7 of the tap detector. The pair
   and neighbour sums of those lanes remain real adders, and the block
   accumulators, threshold, decision and both noise submodules are whole.
+- `tce_layout_refill` keeps lane 7 of the engine feeder's data path (LS
+  port, slot reads and feed) and observes lane 7 of the feed alone. The job
+  queue, block order, feed scheduling, read sequencers, known flags,
+  excision state and threshold are whole, so this run holds the unit's own
+  logic, about 3,800 cells, which no submodule run has.
 - `tce_layout_ingest` keeps antenna 0 of the tone input and lane 7 of the
   least-squares despreading. The beat checks, packet state, tone-map and
   training lookups, erasure record, bank records and the start-of-packet
@@ -237,6 +242,7 @@ These runs have not finished and have no figures yet:
 | `tce_csr` | 37,465 | not started |
 | `tce_xform_cross` | 41,213 | not started |
 | `tce_layout_ingest` | 27,501 | not started |
+| `tce_layout_refill` | 24,141 | not started |
 | `tce_layout_tapdet` | 30,786 | not started |
 | `tce_refill_interp` | 48,058 | not started |
 
@@ -246,9 +252,10 @@ What `make pnr` does not cover:
   delay-feedback and twiddle stages, antennas 1 to 3 of the tone input's
   beat path and tap lanes 0 to 5 of the tap detector. Each is a copy of a
   lane that is laid out.
-- The own logic of `tce_xform` and of `tce_refill`. Both units are too large
-  to lay out whole, and their own logic cannot be laid out apart from their
-  submodules without changing the RTL.
+- The own logic of `tce_xform` (input stage, tag queue, size register and
+  the stage bypass for smaller N). The engine is too large to lay out whole,
+  and a one-lane wrapper of it would keep every delay-line macro, because
+  synthesis cannot remove a macro whose data input is tied off.
 - The paths between units. `tce_top` has no logic of its own, but every
   unit is timed alone against the port delays of `syn/constraint.sdc`, so a
   path that leaves one unit and enters another is not timed end to end.
@@ -262,13 +269,12 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 1 of its 20 runs. The others are listed in
+- Layout (`make pnr`) has routed 1 of its 21 runs. The others are listed in
   the Layout section, and the release needs every one of them routed with
   no negative slack, no DRC violation and no unrouted net.
 - Layout does not cover the own logic of `tce_xform` (input stage, tag
-  queue, size register and stage bypass) or of `tce_refill` (about 3,800
-  cells), because neither unit fits one run and the own logic cannot be
-  separated from the submodules.
+  queue, size register and stage bypass), because the engine does not fit
+  one run and a one-lane wrapper of it would keep every delay-line macro.
 - Paths between units are timed only against each unit's port delays, not
   end to end, because the whole block is never laid out as one.
 - Interference (`make accept`): with exactly three iterations, 28 of 56
