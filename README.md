@@ -253,9 +253,10 @@ What `make pnr` does not cover:
   beat path and tap lanes 0 to 5 of the tap detector. Each is a copy of a
   lane that is laid out.
 - The own logic of `tce_xform` (input stage, tag queue, size register and
-  the stage bypass for smaller N). The engine is too large to lay out whole,
-  and a one-lane wrapper of it would keep every delay-line macro, because
-  synthesis cannot remove a macro whose data input is tied off.
+  the stage bypass for smaller N). The engine is too large to lay out whole.
+  A one-lane wrapper of it would not be smaller, because every output lane
+  depends on every lane through the cross-lane butterfly, and synthesis
+  cannot see that a tied-off lane's delay-line macros read zero.
 - The paths between units. `tce_top` has no logic of its own, but every
   unit is timed alone against the port delays of `syn/constraint.sdc`, so a
   path that leaves one unit and enters another is not timed end to end.
@@ -274,7 +275,7 @@ feature or check not yet built.
   no negative slack, no DRC violation and no unrouted net.
 - Layout does not cover the own logic of `tce_xform` (input stage, tag
   queue, size register and stage bypass), because the engine does not fit
-  one run and a one-lane wrapper of it would keep every delay-line macro.
+  one run and a one-lane wrapper of it would keep every lane.
 - Paths between units are timed only against each unit's port delays, not
   end to end, because the whole block is never laid out as one.
 - Interference (`make accept`): with exactly three iterations, 28 of 56
