@@ -261,7 +261,9 @@ What `make pnr` does not cover:
   unit is timed alone against the port delays of `syn/constraint.sdc`, so a
   path that leaves one unit and enters another is not timed end to end.
   The unit checks cover such a path only where one of its ends is a
-  register that drives or samples the port directly.
+  register that drives or samples the port directly. The whole-block
+  synthesis (`make synth`) times every such path for setup without wires,
+  and none has hold timing.
 - The whole block as one floorplan, with its macro placement, power grid and
   clock tree.
 
