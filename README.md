@@ -158,8 +158,8 @@ estimate before placement, with no wires and no clock tree.
 
 The whole block synthesizes to 666,918 cells (`make synth`), far more than
 one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
-about 0.3 to 0.4 GB per 1,000 cells, and about 30,000 cells route in an
-hour. `make pnr UNIT=...` therefore lays out one unit, one submodule or one
+about 0.4 GB per 1,000 cells, and its time grows with the cell count.
+`make pnr UNIT=...` therefore lays out one unit, one submodule or one
 layout wrapper per run. A unit of up to about 40,000 cells is laid out whole.
 A larger unit is laid out as its submodules. Where a unit or a submodule
 repeats one lane (eight transform or tap lanes, four antennas), a wrapper in
