@@ -158,7 +158,8 @@ estimate before placement, with no wires and no clock tree.
 
 The whole block synthesizes to 666,918 cells (`make synth`), far more than
 one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
-about 0.4 GB per 1,000 cells, and its time grows with the cell count.
+most of a run's memory, 0.4 to 0.9 GB per 1,000 cells in the runs below,
+and its time grows with the cell count.
 `make pnr UNIT=...` therefore lays out one unit, one submodule or one
 layout wrapper per run. A unit of up to about 40,000 cells is laid out whole.
 A larger unit is laid out as its submodules. Where a unit or a submodule
@@ -220,6 +221,7 @@ steps, on a machine shared with other jobs.
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1394.1 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.6 GB | 76 min |
+| `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 
 These runs have not finished and have no figures yet:
 
@@ -230,8 +232,7 @@ These runs have not finished and have no figures yet:
 | `tce_seq` | 25,476 | not started |
 | `tce_mem` | 25,782 | not started |
 | `tce_ingest_ls` | 28,667 | not started |
-| `tce_tapdet_antenna` | 7,577 | synthesis |
-| `tce_xform_reorder` | 13,217 | not started |
+| `tce_xform_reorder` | 13,217 | synthesis |
 | `tce_layout_sdf` | 14,695 | not started |
 | `tce_refill_front` | 14,892 | not started |
 | `tce_refill_jobs` | 1,059 | not started |
@@ -272,7 +273,7 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 1 of its 21 runs. The others are listed in
+- Layout (`make pnr`) has routed 2 of its 21 runs. The others are listed in
   the Layout section, and the release needs every one of them routed with
   no negative slack, no DRC violation and no unrouted net.
 - Layout does not cover the own logic of `tce_xform` (input stage, tag
