@@ -76,7 +76,7 @@ Other targets:
 | `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate) |
 | `make accept` | acceptance runs on the RTL (long, outside CI) |
 | `make synth` | ASAP7 synthesis and timing at 320 MHz (`UNIT=tce_xform` for the engine alone) |
-| `make pnr` | the OpenROAD flow to routing |
+| `make pnr` | the OpenROAD flow to routing for one run of the layout plan (`UNIT=...`), then `syn/report.py` |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
 | `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress, the tapdet contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the engine contract |
@@ -185,11 +185,133 @@ The model alone (`make model`) shows the same accuracy and tap-count
 results on one link with one symbol. The synthesis slack is the flow's
 estimate before placement, with no wires and no clock tree.
 
+## Layout
+
+The whole block synthesizes to 666,918 cells (`make synth`), far more than
+one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
+most of a run's memory, 0.4 to 0.9 GB per 1,000 cells in the runs below,
+and its time grows with the cell count.
+`make pnr UNIT=...` therefore lays out one unit, one submodule or one
+layout wrapper per run. A unit of up to about 40,000 cells is laid out whole.
+A larger unit is laid out as its submodules. Where a unit or a submodule
+repeats one lane (eight transform or tap lanes, four antennas), a wrapper in
+`syn/` drives and observes one or two lanes and ties the others to zero, so
+that synthesis removes them. Every
+path that remains keeps its width and its pipeline depth, and only the
+repetition is cut. A submodule run uses the module's default parameters,
+which are those of its instance.
+
+Every run uses the same `syn/config.mk` and `syn/constraint.sdc`. The clock
+is 3,125 ps (320 MHz) and every input and output port has a maximum delay
+of 30% and a minimum delay of 5% of the period. Setup is timed at the slow
+corner (WC) and hold at the fast corner (BC). There are no timing
+exceptions and no multicycle paths. A wrapper is flattened in synthesis, and
+the other runs keep the hierarchy.
+
+| Unit | Cells (`make synth UNIT=...`) | Runs of `make pnr UNIT=...`, cells | Left out of the runs |
+| --- | --- | --- | --- |
+| tce_ingest | 60,628 | `tce_ingest_ls` 28,667, `tce_layout_ingest` 27,501 | antennas 1 to 3 of the beat rotation, gathering and saturation checks |
+| tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
+| tce_refill | 107,514 | `tce_refill_interp` 48,058, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register |
+| tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_xform_cross` 41,213, `tce_xform_reorder` 13,217 and 8 macros | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and the engine's own logic (input stage, tag queue, size register and the stage bypass for smaller N) |
+| tce_tapdet | 59,692 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 30,786 | tap lanes 0 to 5 (their squares, pair sums and three-tap energies) |
+| tce_seq | 25,476 | `tce_seq` | nothing |
+| tce_out | 19,654 | `tce_out` | nothing |
+| tce_csr | 37,465 | `tce_csr` | nothing |
+
+The wrappers are these:
+
+- `tce_layout_sdf` keeps lane 7 of each of the six delay-feedback stages,
+  with its delay line, its W8 or -j rotation and its tag line.
+- `tce_layout_rotate` keeps lane 7 of the lane twiddle and of the cross-lane
+  twiddle, with its table and its three register stages. Each twiddle stage
+  is eight identical lanes of four multipliers, 73,000 and 77,000 cells.
+- `tce_layout_tapdet` keeps tap lanes 6 and 7 of the tap detector. The pair
+  and neighbour sums of those lanes remain real adders, and the block
+  accumulators, threshold, decision and both noise submodules are whole.
+- `tce_layout_refill` keeps lane 7 of the engine feeder's data path (LS
+  port, slot reads and feed) and observes lane 7 of the feed alone. The job
+  queue, block order, feed scheduling, read sequencers, known flags,
+  excision state and threshold are whole, so this run holds the unit's own
+  logic, about 3,800 cells, which no submodule run has.
+- `tce_layout_ingest` keeps antenna 0 of the tone input and lane 7 of the
+  least-squares despreading. The beat checks, packet state, tone-map and
+  training lookups, erasure record, bank records and the start-of-packet
+  check (`tce_ingest_cover`, which is combinational and has no run of its
+  own) are whole. All eight despreading lanes are laid out by
+  `tce_ingest_ls`.
+
+`syn/report.py` prints one row per run from the flow's reports. It fails on
+a missing report or section, on negative setup or hold slack at either
+corner, on a router DRC violation and on an unrouted net.
+
+These are the routed runs, each row as `syn/report.py` prints it after
+`make pnr UNIT=...`. Peak memory and wall time are summed over the flow's
+steps, on a machine shared with other jobs.
+
+| `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1394.1 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.6 GB | 76 min |
+| `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
+
+These runs have not finished and have no figures yet:
+
+| `make pnr UNIT=...` | Cells | Reached |
+| --- | --- | --- |
+| `tce_out` | 19,654 | detailed routing |
+| `tce_layout_rotate` | 20,699 | not started |
+| `tce_seq` | 25,476 | not started |
+| `tce_mem` | 25,782 | not started |
+| `tce_ingest_ls` | 28,667 | not started |
+| `tce_xform_reorder` | 13,217 | synthesis |
+| `tce_layout_sdf` | 14,695 | not started |
+| `tce_refill_front` | 14,892 | not started |
+| `tce_refill_jobs` | 1,059 | not started |
+| `tce_refill_forward` | 1,938 | not started |
+| `tce_refill_threshold` | 3,907 | not started |
+| `tce_refill_reader` | 546 | not started |
+| `tce_refill_excise` | 33,075 | not started |
+| `tce_csr` | 37,465 | not started |
+| `tce_xform_cross` | 41,213 | not started |
+| `tce_layout_ingest` | 27,501 | not started |
+| `tce_layout_refill` | 24,141 | not started |
+| `tce_layout_tapdet` | 30,786 | not started |
+| `tce_refill_interp` | 48,058 | not started |
+
+What `make pnr` does not cover:
+
+- The lanes that the wrappers tie off: lanes 0 to 6 of the engine's
+  delay-feedback and twiddle stages, antennas 1 to 3 of the tone input's
+  beat path and tap lanes 0 to 5 of the tap detector. Each is a copy of a
+  lane that is laid out.
+- The own logic of `tce_xform` (input stage, tag queue, size register and
+  the stage bypass for smaller N). The engine is too large to lay out whole.
+  A one-lane wrapper of it would not be smaller, because every output lane
+  depends on every lane through the cross-lane butterfly, and synthesis
+  cannot see that a tied-off lane's delay-line macros read zero.
+- The paths between units. `tce_top` has no logic of its own, but every
+  unit is timed alone against the port delays of `syn/constraint.sdc`, so a
+  path that leaves one unit and enters another is not timed end to end.
+  The unit checks cover such a path only where one of its ends is a
+  register that drives or samples the port directly. The whole-block
+  synthesis (`make synth`) times every such path for setup without wires,
+  and none has hold timing.
+- The whole block as one floorplan, with its macro placement, power grid and
+  clock tree.
+
 ## Known issues
 
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
+- Layout (`make pnr`) has routed 2 of its 21 runs. The others are listed in
+  the Layout section, and the release needs every one of them routed with
+  no negative slack, no DRC violation and no unrouted net.
+- Layout does not cover the own logic of `tce_xform` (input stage, tag
+  queue, size register and stage bypass), because the engine does not fit
+  one run and a one-lane wrapper of it would keep every lane.
+- Paths between units are timed only against each unit's port delays, not
+  end to end, because the whole block is never laid out as one.
 - Interference (`make accept`): with exactly three iterations, 28 of 56
   points are more than 1 dB worse than without the interferer. A pass that
   excises restarts from the interpolated spectrum, so the jammed link gets
