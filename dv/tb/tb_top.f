@@ -1,4 +1,5 @@
 -f rtl/tce_top.f
++incdir+dv/tb
 dv/tb/tce_tb_pkg.sv
 dv/tb/tce_tb_source.sv
 dv/tb/tce_tb_sink.sv

@@ -54,58 +54,14 @@ module tb_top;
   // The synthesized netlist is the default build and has no parameters
 `ifdef TCE_NETLIST
   tce_top u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_s_axis_tvalid(s_tvalid),
-      .i_s_axis_tdata (s_tdata),
-      .i_s_axis_tuser (s_tuser),
-      .i_s_axis_tlast (s_tlast),
-      .o_s_axis_tready(s_tready),
-      .o_m_axis_tvalid(m_tvalid),
-      .o_m_axis_tdata (m_tdata),
-      .o_m_axis_tuser (m_tuser),
-      .o_m_axis_tlast (m_tlast),
-      .i_m_axis_tready(m_tready),
-      .i_apb_psel     (psel),
-      .i_apb_penable  (penable),
-      .i_apb_pwrite   (pwrite),
-      .i_apb_paddr    (paddr),
-      .i_apb_pwdata   (pwdata),
-      .i_apb_pstrb    (pstrb),
-      .i_apb_pprot    (pprot),
-      .o_apb_prdata   (prdata),
-      .o_apb_pready   (pready),
-      .o_apb_pslverr  (pslverr),
-      .o_irq          (irq)
+      `include "tce_tb_dut_ports.svh"
   );
 `else
   tce_top #(
       .EXCISION_EN(EXCISION_EN),
       .NUM_BANKS  (NUM_BANKS)
   ) u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_s_axis_tvalid(s_tvalid),
-      .i_s_axis_tdata (s_tdata),
-      .i_s_axis_tuser (s_tuser),
-      .i_s_axis_tlast (s_tlast),
-      .o_s_axis_tready(s_tready),
-      .o_m_axis_tvalid(m_tvalid),
-      .o_m_axis_tdata (m_tdata),
-      .o_m_axis_tuser (m_tuser),
-      .o_m_axis_tlast (m_tlast),
-      .i_m_axis_tready(m_tready),
-      .i_apb_psel     (psel),
-      .i_apb_penable  (penable),
-      .i_apb_pwrite   (pwrite),
-      .i_apb_paddr    (paddr),
-      .i_apb_pwdata   (pwdata),
-      .i_apb_pstrb    (pstrb),
-      .i_apb_pprot    (pprot),
-      .o_apb_prdata   (prdata),
-      .o_apb_pready   (pready),
-      .o_apb_pslverr  (pslverr),
-      .o_irq          (irq)
+      `include "tce_tb_dut_ports.svh"
   );
 `endif
 

@@ -16,12 +16,11 @@ module tce_nl_ram_sp (
 );
   parameter int DEPTH = 256;
   parameter int WIDTH = 256;
-  parameter int ADDR_W = 8;
 
   input clk;
   input ce_in;
   input we_in;
-  input [ADDR_W-1:0] addr_in;
+  input [$clog2(DEPTH)-1:0] addr_in;
   input [WIDTH-1:0] wd_in;
   output reg [WIDTH-1:0] rd_out;
 
@@ -47,15 +46,14 @@ module tce_nl_rf_2p (
 );
   parameter int DEPTH = 128;
   parameter int WIDTH = 64;
-  parameter int ADDR_W = 7;
 
   input clk;
   input wen_in;
-  input [ADDR_W-1:0] waddr_in;
+  input [$clog2(DEPTH)-1:0] waddr_in;
   input [WIDTH-1:0] wdata_in;
   input [WIDTH-1:0] wmask_in;
   input ren_in;
-  input [ADDR_W-1:0] raddr_in;
+  input [$clog2(DEPTH)-1:0] raddr_in;
   output reg [WIDTH-1:0] rdata_out;
 
   reg [WIDTH-1:0] mem[DEPTH];
@@ -67,174 +65,60 @@ module tce_nl_rf_2p (
   end
 endmodule
 
-// Macros by name
-module fakeram7_256x256 (
-    clk,
-    ce_in,
-    we_in,
-    addr_in,
-    wd_in,
-    rd_out
-);
-  input clk;
-  input ce_in;
-  input we_in;
-  input [7:0] addr_in;
-  input [255:0] wd_in;
-  output [255:0] rd_out;
-
-  tce_nl_ram_sp #(
-      .DEPTH (256),
-      .WIDTH (256),
-      .ADDR_W(8)
-  ) u_model (
-      .clk    (clk),
-      .ce_in  (ce_in),
-      .we_in  (we_in),
-      .addr_in(addr_in),
-      .wd_in  (wd_in),
-      .rd_out (rd_out)
-  );
-endmodule
-
-module fakeram7_64x256 (
-    clk,
-    ce_in,
-    we_in,
-    addr_in,
-    wd_in,
-    rd_out
-);
-  input clk;
-  input ce_in;
-  input we_in;
-  input [5:0] addr_in;
-  input [255:0] wd_in;
-  output [255:0] rd_out;
-
-  tce_nl_ram_sp #(
-      .DEPTH (64),
-      .WIDTH (256),
-      .ADDR_W(6)
-  ) u_model (
-      .clk    (clk),
-      .ce_in  (ce_in),
-      .we_in  (we_in),
-      .addr_in(addr_in),
-      .wd_in  (wd_in),
-      .rd_out (rd_out)
-  );
-endmodule
+// Macros by name, which differ only in size
+`define TCE_NL_RAM_SP_MACRO(NAME, WORDS, BITS) \
+  module NAME ( \
+      input clk, \
+      input ce_in, \
+      input we_in, \
+      input [$clog2(WORDS)-1:0] addr_in, \
+      input [BITS-1:0] wd_in, \
+      output [BITS-1:0] rd_out \
+  ); \
+    tce_nl_ram_sp #( \
+        .DEPTH(WORDS), \
+        .WIDTH(BITS) \
+    ) u_model ( \
+        .clk    (clk), \
+        .ce_in  (ce_in), \
+        .we_in  (we_in), \
+        .addr_in(addr_in), \
+        .wd_in  (wd_in), \
+        .rd_out (rd_out) \
+    ); \
+  endmodule
 
 // The register files have separate read and write clocks, and the design ties
 // both to its one clock, so the models run on the write clock alone.
-module fakeregfile_128x64 (
-    wclk,
-    rclk,
-    wen_in,
-    waddr_in,
-    wdata_in,
-    wmask_in,
-    ren_in,
-    raddr_in,
-    rdata_out
-);
-  input wclk;
-  input rclk;
-  input wen_in;
-  input [6:0] waddr_in;
-  input [63:0] wdata_in;
-  input [63:0] wmask_in;
-  input ren_in;
-  input [6:0] raddr_in;
-  output [63:0] rdata_out;
+`define TCE_NL_RF_2P_MACRO(NAME, WORDS, BITS) \
+  module NAME ( \
+      input wclk, \
+      input rclk, \
+      input wen_in, \
+      input [$clog2(WORDS)-1:0] waddr_in, \
+      input [BITS-1:0] wdata_in, \
+      input [BITS-1:0] wmask_in, \
+      input ren_in, \
+      input [$clog2(WORDS)-1:0] raddr_in, \
+      output [BITS-1:0] rdata_out \
+  ); \
+    tce_nl_rf_2p #( \
+        .DEPTH(WORDS), \
+        .WIDTH(BITS) \
+    ) u_model ( \
+        .clk      (wclk), \
+        .wen_in   (wen_in), \
+        .waddr_in (waddr_in), \
+        .wdata_in (wdata_in), \
+        .wmask_in (wmask_in), \
+        .ren_in   (ren_in), \
+        .raddr_in (raddr_in), \
+        .rdata_out(rdata_out) \
+    ); \
+  endmodule
 
-  tce_nl_rf_2p #(
-      .DEPTH (128),
-      .WIDTH (64),
-      .ADDR_W(7)
-  ) u_model (
-      .clk      (wclk),
-      .wen_in   (wen_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in),
-      .ren_in   (ren_in),
-      .raddr_in (raddr_in),
-      .rdata_out(rdata_out)
-  );
-endmodule
-
-module fakeregfile_64x64 (
-    wclk,
-    rclk,
-    wen_in,
-    waddr_in,
-    wdata_in,
-    wmask_in,
-    ren_in,
-    raddr_in,
-    rdata_out
-);
-  input wclk;
-  input rclk;
-  input wen_in;
-  input [5:0] waddr_in;
-  input [63:0] wdata_in;
-  input [63:0] wmask_in;
-  input ren_in;
-  input [5:0] raddr_in;
-  output [63:0] rdata_out;
-
-  tce_nl_rf_2p #(
-      .DEPTH (64),
-      .WIDTH (64),
-      .ADDR_W(6)
-  ) u_model (
-      .clk      (wclk),
-      .wen_in   (wen_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in),
-      .ren_in   (ren_in),
-      .raddr_in (raddr_in),
-      .rdata_out(rdata_out)
-  );
-endmodule
-
-module fakeregfile_32x46 (
-    wclk,
-    rclk,
-    wen_in,
-    waddr_in,
-    wdata_in,
-    wmask_in,
-    ren_in,
-    raddr_in,
-    rdata_out
-);
-  input wclk;
-  input rclk;
-  input wen_in;
-  input [4:0] waddr_in;
-  input [45:0] wdata_in;
-  input [45:0] wmask_in;
-  input ren_in;
-  input [4:0] raddr_in;
-  output [45:0] rdata_out;
-
-  tce_nl_rf_2p #(
-      .DEPTH (32),
-      .WIDTH (46),
-      .ADDR_W(5)
-  ) u_model (
-      .clk      (wclk),
-      .wen_in   (wen_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in),
-      .ren_in   (ren_in),
-      .raddr_in (raddr_in),
-      .rdata_out(rdata_out)
-  );
-endmodule
+`TCE_NL_RAM_SP_MACRO(fakeram7_256x256, 256, 256)
+`TCE_NL_RAM_SP_MACRO(fakeram7_64x256, 64, 256)
+`TCE_NL_RF_2P_MACRO(fakeregfile_128x64, 128, 64)
+`TCE_NL_RF_2P_MACRO(fakeregfile_64x64, 64, 64)
+`TCE_NL_RF_2P_MACRO(fakeregfile_32x46, 32, 46)
