@@ -65,8 +65,10 @@ module tb_top;
   );
 `endif
 
+  // The netlist has no parameters, so the bound checkers take the bank count
+  // from the width of bank_state.
   bind tce_top tce_tb_sva #(
-      .NUM_BANKS(NUM_BANKS)
+      .NUM_BANKS($bits(bank_state) / $bits(tce_pkg::bank_state_e))
   ) u_tb_sva (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -153,7 +153,7 @@ module tce_tb_progress
 endmodule
 
 bind tce_top tce_tb_progress #(
-    .NUM_BANKS(NUM_BANKS)
+    .NUM_BANKS($bits(bank_state) / $bits(tce_pkg::bank_state_e))
 ) u_tb_progress (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
