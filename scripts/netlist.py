@@ -22,17 +22,44 @@ CELL_FILES = [
     "asap7sc7p5t_SEQ_RVT_TT_220101.v",
     "empty.v",
 ]
+# Liberty views whose cell functions replace the Verilog cell models in Verilator
+GATE_LIBS = [
+    "asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz",
+    "asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz",
+    "asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz",
+    "asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz",
+    "asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib",
+]
 MACRO_MODELS = "dv/tb/tce_nl_macros.v"
 RESET_BENCH = "dv/tb/tb_netlist_reset.v"
-# Available memory each check needs before it starts, in GB. The Icarus build of
-# the whole block peaks at 7 GB. The Verilator build is estimated from a tce_out
-# netlist build at about 22 kB per cell, which is 14 GB for the whole block.
-MEMORY_NEEDED = {"top": 16, "reset": 8}
+# Available memory each check needs before it starts, in GB, which is also the
+# limit of each of its steps. The Icarus build of the whole block peaks at 7 GB.
+MEMORY_NEEDED = {"top": 7, "reset": 8}
+NETLIST_MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)", re.MULTILINE)
+PAGE_KB = os.sysconf("SC_PAGE_SIZE") // 1024
 CLOSING = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$")
 
 
+def session_rss_kb(session):
+    """Resident memory of every process in one session, in kB."""
+    total = 0
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[3]) == session:
+            total += int(fields[21]) * PAGE_KB
+    return total
+
+
 def run_step(name, command, log_path, timeout, memory_gb=0):
-    """Run one step with its output in a log. Returns (exit code or None on time-out, output)."""
+    """Run one step with its output in a log. Returns (exit code or None when stopped, output).
+
+    The peak is the largest sum of resident memory over the step's processes,
+    sampled twice a second. With a limit, each process gets it as its address
+    space and the step is stopped when the sum passes it.
+    """
     def limit():
         if memory_gb:
             size = int(memory_gb * 1e9)
@@ -51,21 +78,27 @@ def run_step(name, command, log_path, timeout, memory_gb=0):
             print(f"netlist {name}: cannot start, {error}", flush=True)
             return 127, ""
         code = None
+        stopped = ""
         peak_kb = 0
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 code = os.waitstatus_to_exitcode(status)
-                peak_kb = usage.ru_maxrss
+                peak_kb = max(peak_kb, usage.ru_maxrss)
                 break
-            if time.monotonic() - start > timeout:
+            peak_kb = max(peak_kb, session_rss_kb(process.pid))
+            if memory_gb and peak_kb > memory_gb * 1e6:
+                stopped = f"stopped above {memory_gb} GB"
+            elif time.monotonic() - start > timeout:
+                stopped = f"time-out after {timeout} s"
+            if stopped:
                 os.killpg(process.pid, signal.SIGKILL)
-                _, _, usage = os.wait4(process.pid, 0)
-                peak_kb = usage.ru_maxrss
+                os.wait4(process.pid, 0)
+                log.write(f"\n{stopped}\n")
                 break
             time.sleep(0.5)
     wall = time.monotonic() - start
-    ending = f"exit {code}" if code is not None else f"time-out after {timeout} s"
+    ending = f"exit {code}" if code is not None else stopped
     print(f"netlist {name}: {ending}, {wall:.0f} s, peak memory {peak_kb / 1e6:.2f} GB", flush=True)
     output = log_path.read_text(errors="replace")
     if code != 0:
@@ -88,7 +121,7 @@ def judge(code, output):
     """A check passes only with exit 0 and a closing line with checks and no failure."""
     counts = closing_line(output)
     if code is None:
-        return False, "wall-clock time-out"
+        return False, "stopped by its time-out or memory limit"
     if counts is None:
         return False, f"no closing line, exit {code}"
     if counts[1] or code != 0:
@@ -105,6 +138,11 @@ def bench_files():
     return [path for path in expand_list(ROOT, "dv/tb/tb_top.f") if not path.startswith("rtl/")]
 
 
+def platform_files(folder, names):
+    return [Path(os.environ.get("FLOW_HOME", "")) / "platforms/asap7" / folder / name
+            for name in names]
+
+
 def available_gb():
     for line in Path("/proc/meminfo").read_text().splitlines():
         if line.startswith("MemAvailable:"):
@@ -112,7 +150,50 @@ def available_gb():
     return 0.0
 
 
-def top_case(args, build, netlist, cells):
+def gate_netlist(args, build, netlist):
+    """The netlist with every standard cell replaced by its Liberty function.
+
+    Verilator needs about twice the memory for a netlist of cell instances as
+    for the same logic in plain gates, so Yosys flattens the cells into the
+    netlist's own modules. Those keep their hierarchy under plain names, and
+    each becomes a hierarchical block that Verilator builds on its own, which
+    bounds the memory of one build step by the largest unit.
+    """
+    text = netlist.read_text(errors="replace")
+    modules = [name for name in NETLIST_MODULE.findall(text) if name != "tce_top"]
+    plain = {}
+    for name in modules:
+        base = re.sub(r"\W+", "_", name.lstrip("\\")).strip("_")
+        plain[name] = base if base not in plain.values() else f"{base}_{len(plain)}"
+
+    gates = build / "gates"
+    gates.mkdir(parents=True, exist_ok=True)
+    library = Path(os.environ["FLOW_HOME"]) / "platforms/asap7/lib/NLDM"
+    script = [f"read_liberty -ignore_miss_func {library / name}" for name in GATE_LIBS]
+    script += [f"read_verilog -sv -lib {ROOT / MACRO_MODELS}",
+               f"read_verilog {netlist}",
+               "hierarchy -check -top tce_top"]
+    for name in modules:
+        script += [f"rename {name} {plain[name]}", f"chtype -map {name} {plain[name]}"]
+    script += [f"setattr -mod -set keep_hierarchy 1 {' '.join(plain.values())}" if plain else "",
+               # The bound assertions read the wires between the units
+               "setattr -set keep 1 tce_top/w:*",
+               "flatten",
+               "opt_clean -purge",
+               # A cell without a function leaves its output undriven
+               "check -assert",
+               f"write_verilog -noattr {gates / 'tce_top.v'}"]
+    (gates / "gates.ys").write_text("\n".join(line for line in script if line) + "\n")
+    code, _ = run_step("gates", ["yosys", "-q", "-l", gates / "yosys.log", gates / "gates.ys"],
+                       build / "logs/gates.log", args.build_timeout, args.step_limit)
+    if code != 0:
+        return None
+    config = ["`verilator_config"] + [f'hier_block -module "{name}"' for name in plain.values()]
+    (gates / "blocks.vlt").write_text("\n".join(config) + "\n")
+    return [gates / "blocks.vlt", gates / "tce_top.v"]
+
+
+def top_case(args, build, netlist):
     """One top-level case on the netlist in Verilator."""
     case_file = ROOT / "dv/tests/cases" / f"{args.case}.json"
     vectors = build / "cases" / args.case
@@ -122,35 +203,42 @@ def top_case(args, build, netlist, cells):
     if code != 0:
         return False, "vector generation failed"
 
-    command = ["verilator", "--binary", "--assert", "--timing", "--x-assign", "unique",
-               "--x-initial", "unique", "-Wno-fatal", "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD",
-               "-DTCE_NETLIST", "-j", args.jobs, "--top-module", "tb_top",
-               "--Mdir", build / "tb_top", "-o", "sim", "rtl/tce_pkg.sv", netlist, *cells,
-               MACRO_MODELS, *bench_files()]
+    design = gate_netlist(args, build, netlist)
+    if design is None:
+        return False, "conversion to gates failed"
+
+    # Unoptimized C++, because the run is short and the compile takes most of the time
+    work = build / "tb_top"
+    command = ["verilator", "--binary", "--hierarchical", "--assert", "--timing",
+               "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
+               "-DTCE_NETLIST", "--verilate-jobs", "1", "--build-jobs", args.jobs,
+               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+               "--top-module", "tb_top", "--Mdir", work, "-o", "sim", "+incdir+dv/tb",
+               "rtl/tce_pkg.sv", *design, MACRO_MODELS, *bench_files()]
     code, _ = run_step("tb_top build", command, build / "logs/tb_top_build.log",
-                       args.build_timeout, args.memory_limit)
+                       args.build_timeout, args.step_limit)
     if code != 0:
-        return False, "Verilator build " + ("timed out" if code is None else "failed")
+        return False, "Verilator build " + ("stopped" if code is None else "failed")
 
     seed = spec["seed"]
-    command = [build / "tb_top/sim", f"+case={os.path.relpath(vectors, ROOT)}",
+    command = [work / "sim", f"+case={os.path.relpath(vectors, ROOT)}",
                f"+seed={seed}", f"+watchdog={spec.get('watchdog', 2000000)}",
                f"+verilator+seed+{max(seed, 1)}", "+verilator+rand+reset+2"]
     code, output = run_step("tb_top run", command, build / "logs/tb_top_run.log",
-                            args.run_timeout, args.memory_limit)
+                            args.run_timeout, args.step_limit)
     return judge(code, output)
 
 
-def reset_from_x(args, build, netlist, cells):
+def reset_from_x(args, build, netlist):
     """Leaving reset from an unknown state, in Icarus."""
-    command = ["iverilog", "-g2012", "-o", build / "reset.vvp", "-s", "tb_netlist_reset",
-               RESET_BENCH, netlist, *cells, MACRO_MODELS]
+    command = ["iverilog", "-g2012", "-I", "dv/tb", "-o", build / "reset.vvp", "-s", "tb_netlist_reset",
+               RESET_BENCH, netlist, *platform_files("verilog/stdcell", CELL_FILES), MACRO_MODELS]
     code, _ = run_step("reset build", command, build / "logs/reset_build.log",
-                       args.build_timeout, args.memory_limit)
+                       args.build_timeout, args.step_limit)
     if code != 0:
-        return False, "Icarus build " + ("timed out" if code is None else "failed")
+        return False, "Icarus build " + ("stopped" if code is None else "failed")
     code, output = run_step("reset run", ["vvp", "-n", build / "reset.vvp"],
-                            build / "logs/reset_run.log", args.run_timeout, args.memory_limit)
+                            build / "logs/reset_run.log", args.run_timeout, args.step_limit)
     return judge(code, output)
 
 
@@ -168,21 +256,21 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=4 * 3600)
     parser.add_argument("--run-timeout", type=int, default=2 * 3600)
     parser.add_argument("--memory-limit", type=float, default=0,
-                        help="address space limit of each step in GB, 0 for none")
+                        help="memory limit of each step in GB instead of the check's own")
     args = parser.parse_args()
     checks = args.check or list(CHECKS)
 
     build = (ROOT / args.build_dir).resolve()
     netlist = Path(args.netlist).resolve()
-    flow = os.environ.get("FLOW_HOME", "")
-    cells = [Path(flow) / "platforms/asap7/verilog/stdcell" / name for name in CELL_FILES]
 
     # Everything a check needs, before any step runs
-    tools = {"top": ["verilator"], "reset": ["iverilog", "vvp"]}
-    files = {"top": [ROOT / "dv/tests/cases" / f"{args.case}.json"], "reset": [ROOT / RESET_BENCH]}
+    tools = {"top": ["verilator", "yosys"], "reset": ["iverilog", "vvp"]}
+    files = {"top": [ROOT / "dv/tests/cases" / f"{args.case}.json",
+                     *platform_files("lib/NLDM", GATE_LIBS)],
+             "reset": [ROOT / RESET_BENCH, *platform_files("verilog/stdcell", CELL_FILES)]}
     missing = [tool for check in checks for tool in tools[check] if not shutil.which(tool)]
-    missing += [] if flow else ["FLOW_HOME"]
-    paths = [netlist, ROOT / MACRO_MODELS, *cells] + [path for check in checks for path in files[check]]
+    missing += [] if os.environ.get("FLOW_HOME") else ["FLOW_HOME"]
+    paths = [netlist, ROOT / MACRO_MODELS] + [path for check in checks for path in files[check]]
     missing += [str(path) for path in paths if not path.is_file()]
     if not missing and "module tce_top" not in netlist.read_text(errors="replace"):
         missing.append(f"module tce_top in {netlist}")
@@ -200,7 +288,8 @@ def main():
             results[check] = (False, f"needs {MEMORY_NEEDED[check]} GB of available memory, "
                                      f"{available:.1f} GB available")
         else:
-            results[check] = CHECKS[check](args, build, netlist, cells)
+            args.step_limit = args.memory_limit or MEMORY_NEEDED[check]
+            results[check] = CHECKS[check](args, build, netlist)
 
     names = {"top": f"tb_top/{args.case} on the netlist", "reset": "reset from X in Icarus"}
     for check, (ok, detail) in results.items():
