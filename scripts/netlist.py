@@ -242,7 +242,8 @@ def reset_from_x(args, build, netlist):
     return judge(code, output)
 
 
-CHECKS = {"top": top_case, "reset": reset_from_x}
+# The short check first
+CHECKS = {"reset": reset_from_x, "top": top_case}
 
 
 def main():

@@ -86,33 +86,48 @@ is missing and calls exactly this command. Other targets:
 
 Before a release, `make netlist` checks the gate-level netlist of the whole
 block. It first brings the `make synth` netlist up to date, which reruns
-synthesis only when the RTL has changed. It then runs two checks with the
-ASAP7 standard-cell models and the RAM macro models in
-`dv/tb/tce_nl_macros.v`:
+synthesis only when the RTL has changed. It then runs two checks, both with
+the RAM macro models in `dv/tb/tce_nl_macros.v`:
 
 - `basic_4x4_n64` through the top-level testbench in Verilator, with
   `TCE_NETLIST` defined so that the testbench instantiates the netlist,
-  random initial state and the port assertions bound to `tce_top`;
-- leaving reset in Icarus (`dv/tb/tb_netlist_reset.v`), where every flop and
-  RAM word starts unknown and data inputs stay unknown while their valid or
-  select is low. TREADY, TVALID, TLAST, PREADY, PSLVERR and `o_irq` must be
-  known and at their specified values in every cycle from the first edge of
-  a four-cycle reset to 400 cycles after it, with an ID read in the first
-  cycle after reset and a write to ID that must fail.
+  random initial state and the port and bank assertions bound to `tce_top`.
+  Yosys first replaces every standard cell by the function of its ASAP7
+  Liberty view and keeps the netlist's own modules, and Verilator builds
+  each of these modules as a hierarchical block of its own. Built in one
+  piece from cell instances, the block would need about 22 kB per cell, or
+  14 GB.
+- leaving reset in Icarus (`dv/tb/tb_netlist_reset.v`) with the ASAP7
+  Verilog cell models, where every flop and RAM word starts unknown and data
+  inputs stay unknown while their valid or select is low. TREADY, TVALID,
+  TLAST, PREADY, PSLVERR and `o_irq` must be known and at their specified
+  values in every cycle from the first edge of a four-cycle reset to 400
+  cycles after it, with an ID read in the first cycle after reset and a
+  write to ID that must fail. Icarus does not parse the package's
+  struct-constant syntax, so this bench reads only the netlist.
 
-The target fails when a tool, the netlist or a closing line is missing, when
-a step crashes or times out, and when the machine has less memory available
-than the check needs. It stays out of CI because synthesis alone takes most
-of CI's two hours and the Verilator build needs more memory than a machine
-running layout has free. It runs by hand before a release, on a machine with
-no other large job. These are the steps as measured:
+Each check has a memory figure, 7 GB for the top-level case and 8 GB for
+the reset check. The machine must have that much available when the check
+starts, and a step whose processes together hold more is stopped. The
+target fails when a tool, the netlist or a closing line is missing, when a
+step crashes, is stopped or times out, and when the memory is not
+available.
+
+`make netlist` stays out of CI because synthesis alone takes about an hour
+and a half. It runs by hand before a release, on a machine with 8 GB
+available, which a machine running one layout has. Both checks run the
+default build only, because the reduced builds are not synthesized, and
+both run with zero delays, so they check function and not timing. These are
+the steps as measured:
 
 | Step | Wall time | Peak memory | Command |
 | --- | --- | --- | --- |
 | Whole-block synthesis, 666,918 cells, on a machine shared with layout runs | 1 h 27 min | 3.8 GB | `make synth` |
-| Icarus build of the netlist and harness | 94 s | 7.0 GB | `scripts/netlist.py --check reset`, as `make netlist` runs it |
-| Icarus reset run, 407 checked cycles | 126 s | 2.5 GB | same |
-| Verilator build of the netlist testbench | not completed | above 6.5 GB when stopped | `scripts/netlist.py --check top` |
+| Standard cells to gates in Yosys | GATES_TIME | GATES_MEM | `make netlist` (top-level case) |
+| Verilator build, one hierarchical block per netlist module, two jobs | BUILD_TIME | BUILD_MEM | same |
+| `basic_4x4_n64` run | RUN_TIME | RUN_MEM | same |
+| Icarus build of the netlist and harness | RESET_BUILD_TIME | RESET_BUILD_MEM | `make netlist` (reset check) |
+| Icarus reset run, 407 checked cycles | RESET_RUN_TIME | RESET_RUN_MEM | same |
 
 ## Measured results
 
