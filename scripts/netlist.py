@@ -35,6 +35,9 @@ RESET_BENCH = "dv/tb/tb_netlist_reset.v"
 # Available memory each check needs before it starts, in GB, which is also the
 # limit of each of its steps. The Icarus build of the whole block peaks at 7 GB.
 MEMORY_NEEDED = {"top": 7, "reset": 8}
+# Netlist modules smaller than this are built inside their parent block, to
+# save a Verilator run and a compile each
+BLOCK_BYTES = 1_000_000
 NETLIST_MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)", re.MULTILINE)
 PAGE_KB = os.sysconf("SC_PAGE_SIZE") // 1024
 CLOSING = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$")
@@ -156,11 +159,13 @@ def gate_netlist(args, build, netlist):
     Verilator needs about twice the memory for a netlist of cell instances as
     for the same logic in plain gates, so Yosys flattens the cells into the
     netlist's own modules. Those keep their hierarchy under plain names, and
-    each becomes a hierarchical block that Verilator builds on its own, which
-    bounds the memory of one build step by the largest unit.
+    each large one becomes a hierarchical block that Verilator builds on its
+    own, which bounds the memory of one build step by the largest module.
     """
     text = netlist.read_text(errors="replace")
-    modules = [name for name in NETLIST_MODULE.findall(text) if name != "tce_top"]
+    starts = [(match.start(), match.group(1)) for match in NETLIST_MODULE.finditer(text)]
+    sizes = {name: end - start for (start, name), (end, _) in zip(starts, starts[1:] + [(len(text), "")])}
+    modules = [name for name in sizes if name != "tce_top"]
     plain = {}
     for name in modules:
         base = re.sub(r"\W+", "_", name.lstrip("\\")).strip("_")
@@ -188,7 +193,8 @@ def gate_netlist(args, build, netlist):
                        build / "logs/gates.log", args.build_timeout, args.step_limit)
     if code != 0:
         return None
-    config = ["`verilator_config"] + [f'hier_block -module "{name}"' for name in plain.values()]
+    config = ["`verilator_config"] + [f'hier_block -module "{plain[name]}"' for name in modules
+                                       if sizes[name] >= BLOCK_BYTES]
     (gates / "blocks.vlt").write_text("\n".join(config) + "\n")
     return [gates / "blocks.vlt", gates / "tce_top.v"]
 
