@@ -34,6 +34,7 @@ MACRO_MODELS = "dv/tb/tce_nl_macros.v"
 RESET_BENCH = "dv/tb/tb_netlist_reset.v"
 # Available memory each check needs before it starts, in GB, which is also the
 # limit of each of its steps. The Icarus build of the whole block peaks at 7 GB.
+# The top-level case is held to what a machine running layout has free.
 MEMORY_NEEDED = {"top": 7, "reset": 8}
 # Netlist modules smaller than this are built inside their parent block, to
 # save a Verilator run and a compile each

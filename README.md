@@ -114,8 +114,8 @@ step crashes, is stopped or times out, and when the memory is not
 available.
 
 `make netlist` stays out of CI because synthesis alone takes about an hour
-and a half. It runs by hand before a release, on a machine with 8 GB
-available, which a machine running one layout has. Both checks run the
+and a half. It runs by hand before a release, on a machine with at least
+8 GB available. Both checks run the
 default build only, because the reduced builds are not synthesized, and
 both run with zero delays, so they check function and not timing. These are
 the steps as measured:
@@ -123,11 +123,9 @@ the steps as measured:
 | Step | Wall time | Peak memory | Command |
 | --- | --- | --- | --- |
 | Whole-block synthesis, 666,918 cells, on a machine shared with layout runs | 1 h 27 min | 3.8 GB | `make synth` |
-| Standard cells to gates in Yosys | GATES_TIME | GATES_MEM | `make netlist` (top-level case) |
-| Verilator build, one hierarchical block per netlist module, two jobs | BUILD_TIME | BUILD_MEM | same |
-| `basic_4x4_n64` run | RUN_TIME | RUN_MEM | same |
-| Icarus build of the netlist and harness | RESET_BUILD_TIME | RESET_BUILD_MEM | `make netlist` (reset check) |
-| Icarus reset run, 407 checked cycles | RESET_RUN_TIME | RESET_RUN_MEM | same |
+| Standard cells to gates in Yosys, Verilator build and `basic_4x4_n64` run | not run on the whole-block netlist yet | | `make netlist` (top-level case) |
+| Icarus build of the netlist and harness | 94 s | 7.0 GB | `make netlist` (reset check) |
+| Icarus reset run, 407 checked cycles | 126 s | 2.5 GB | same |
 
 ## Measured results
 
@@ -200,11 +198,12 @@ feature or check not yet built.
 
 - On clean channels at N = 512 and 0 to 10 dB, about 0.8 tones per link are
   excised at the reset BETA, and each costs the link a restart.
-- `basic_4x4_n64` has not yet run on the netlist. The Verilator build of the
-  whole block needs about 14 GB, which was not free while layout ran.
-  `make netlist` stays out of CI because synthesis alone takes most of CI's
-  two hours. Icarus does not parse the package's struct-constant syntax, so
-  it reads only the netlist.
+- `basic_4x4_n64` has not yet run on the whole-block netlist, so the
+  top-level netlist check has not passed and its 7 GB figure is a limit, not
+  a measurement. The conversion to gates and the hierarchical Verilator build
+  have run on unit netlists only. The reset check passed before its bench
+  took the port connections shared with `tb_top` and the RAM macro models
+  became one model per port style, and has not run since.
 - The bank proof keeps abstract stage bounds of 8 cycles. The unit proofs
   give the real figures (ingest within 7 cycles of the end of its packet,
   PROCESS within 8,990 cycles at 2x2 with two iterations, the drain within 7
