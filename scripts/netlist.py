@@ -164,8 +164,9 @@ def gate_netlist(args, build, netlist):
     own, which bounds the memory of one build step by the largest module.
     """
     text = netlist.read_text(errors="replace")
-    starts = [(match.start(), match.group(1)) for match in NETLIST_MODULE.finditer(text)]
-    sizes = {name: end - start for (start, name), (end, _) in zip(starts, starts[1:] + [(len(text), "")])}
+    headers = [(match.start(), match.group(1)) for match in NETLIST_MODULE.finditer(text)]
+    ends = [start for start, _ in headers[1:]] + [len(text)]
+    sizes = {name: end - start for (start, name), end in zip(headers, ends)}
     modules = [name for name in sizes if name != "tce_top"]
     plain = {}
     for name in modules:
@@ -238,8 +239,9 @@ def top_case(args, build, netlist):
 
 def reset_from_x(args, build, netlist):
     """Leaving reset from an unknown state, in Icarus."""
-    command = ["iverilog", "-g2012", "-I", "dv/tb", "-o", build / "reset.vvp", "-s", "tb_netlist_reset",
-               RESET_BENCH, netlist, *platform_files("verilog/stdcell", CELL_FILES), MACRO_MODELS]
+    command = ["iverilog", "-g2012", "-I", "dv/tb", "-o", build / "reset.vvp",
+               "-s", "tb_netlist_reset", RESET_BENCH, netlist,
+               *platform_files("verilog/stdcell", CELL_FILES), MACRO_MODELS]
     code, _ = run_step("reset build", command, build / "logs/reset_build.log",
                        args.build_timeout, args.step_limit)
     if code != 0:
@@ -291,12 +293,12 @@ def main():
         filter(None, [str(ROOT / "dv/model"), os.environ.get("PYTHONPATH", "")]))
     results = {}
     for check in checks:
+        args.step_limit = args.memory_limit or MEMORY_NEEDED[check]
         available = available_gb()
-        if available < MEMORY_NEEDED[check]:
-            results[check] = (False, f"needs {MEMORY_NEEDED[check]} GB of available memory, "
+        if available < args.step_limit:
+            results[check] = (False, f"needs {args.step_limit} GB of available memory, "
                                      f"{available:.1f} GB available")
         else:
-            args.step_limit = args.memory_limit or MEMORY_NEEDED[check]
             results[check] = CHECKS[check](args, build, netlist)
 
     names = {"top": f"tb_top/{args.case} on the netlist", "reset": "reset from X in Icarus"}
