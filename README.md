@@ -124,8 +124,8 @@ the steps as measured:
 | --- | --- | --- | --- |
 | Whole-block synthesis, 666,918 cells, on a machine shared with layout runs | 1 h 27 min | 3.8 GB | `make synth` |
 | Standard cells to gates in Yosys, Verilator build and `basic_4x4_n64` run | not run on the whole-block netlist yet | | `make netlist` (top-level case) |
-| Icarus build of the netlist and harness | 94 s | 7.0 GB | `make netlist` (reset check) |
-| Icarus reset run, 407 checked cycles | 126 s | 2.5 GB | same |
+| Icarus build of the netlist and harness | 100 s | 7.0 GB | `make netlist` (reset check) |
+| Icarus reset run, 407 checked cycles | 150 s | 2.5 GB | same |
 
 ## Measured results
 
@@ -201,9 +201,7 @@ feature or check not yet built.
 - `basic_4x4_n64` has not yet run on the whole-block netlist, so the
   top-level netlist check has not passed and its 7 GB figure is a limit, not
   a measurement. The conversion to gates and the hierarchical Verilator build
-  have run on unit netlists only. The reset check passed before its bench
-  took the port connections shared with `tb_top` and the RAM macro models
-  became one model per port style, and has not run since.
+  have run on unit netlists only.
 - The bank proof keeps abstract stage bounds of 8 cycles. The unit proofs
   give the real figures (ingest within 7 cycles of the end of its packet,
   PROCESS within 8,990 cycles at 2x2 with two iterations, the drain within 7
