@@ -123,7 +123,8 @@ the steps as measured:
 | Step | Wall time | Peak memory | Command |
 | --- | --- | --- | --- |
 | Whole-block synthesis, 666,918 cells, on a machine shared with layout runs | 1 h 27 min | 3.8 GB | `make synth` |
-| Standard cells to gates in Yosys, Verilator build and `basic_4x4_n64` run | not run on the whole-block netlist yet | | `make netlist` (top-level case) |
+| Standard cells to gates in Yosys, whole block in one run | stopped by the 7 GB limit after 227 s, in `flatten` | 6.4 GB | `make netlist` (top-level case) |
+| Verilator build and `basic_4x4_n64` run | not reached | | same |
 | Icarus build of the netlist and harness | 100 s | 7.0 GB | `make netlist` (reset check) |
 | Icarus reset run, 407 checked cycles | 150 s | 2.5 GB | same |
 
@@ -199,9 +200,11 @@ feature or check not yet built.
 - On clean channels at N = 512 and 0 to 10 dB, about 0.8 tones per link are
   excised at the reset BETA, and each costs the link a restart.
 - `basic_4x4_n64` has not yet run on the whole-block netlist, so the
-  top-level netlist check has not passed and its 7 GB figure is a limit, not
-  a measurement. The conversion to gates and the hierarchical Verilator build
-  have run on unit netlists only.
+  top-level netlist check fails and its 7 GB figure is a limit, not a
+  measurement. The conversion to gates flattens the cells of the whole block
+  in one Yosys run, which passes 7 GB. It has to run module by module, with
+  the other modules read as black boxes. The conversion and the hierarchical
+  Verilator build have run on unit netlists only.
 - The bank proof keeps abstract stage bounds of 8 cycles. The unit proofs
   give the real figures (ingest within 7 cycles of the end of its packet,
   PROCESS within 8,990 cycles at 2x2 with two iterations, the drain within 7
