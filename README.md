@@ -153,8 +153,9 @@ the steps as measured:
 | Step | Wall time | Peak memory | Command |
 | --- | --- | --- | --- |
 | Whole-block synthesis, 666,918 cells, on a machine shared with layout runs | 1 h 27 min | 3.8 GB | `make synth` |
-| Standard cells to gates in Yosys, whole block in one run | stopped by the 7 GB limit after 227 s, in `flatten` | 6.4 GB | `make netlist` (top-level case) |
-| Verilator build and `basic_4x4_n64` run | not reached | | same |
+| Standard cells to gates in Yosys, whole block in one run | 390 s | 7.1 GB | `scripts/netlist.py --check top --memory-limit 12`, as `make netlist` runs it with a 12 GB figure |
+| Verilator build of the gate netlist, hierarchical | stopped when its processes passed 12 GB, before any block was compiled | above 12 GB | same |
+| `basic_4x4_n64` run on the netlist | not reached | | same |
 | Icarus build of the netlist and harness | 100 s | 7.0 GB | `make netlist` (reset check) |
 | Icarus reset run, 407 checked cycles | 150 s | 2.5 GB | same |
 
@@ -355,10 +356,13 @@ feature or check not yet built.
   excised at the reset BETA, and each costs the link a restart.
 - `basic_4x4_n64` has not yet run on the whole-block netlist, so the
   top-level netlist check fails and its 7 GB figure is a limit, not a
-  measurement. The conversion to gates flattens the cells of the whole block
-  in one Yosys run, which passes 7 GB. It has to run module by module, with
-  the other modules read as black boxes. The conversion and the hierarchical
-  Verilator build have run on unit netlists only.
+  measurement. With a 12 GB figure the conversion to gates passed (390 s,
+  7.1 GB), but Verilator's front end read the whole gate netlist at once
+  and the build passed 12 GB before any block was compiled. The conversion
+  and the build have to run module by module, with the other modules read
+  as black boxes. The conversion and the hierarchical Verilator build have
+  run on unit netlists only (`tce_out` passed `basic_4x4_n64` in place of
+  its RTL).
 - The bank chain proof carries the unit figures (ingest within 7 cycles of
   the end of its packet, start within 4, PROCESS within 8,990 cycles, the
   figure of the sequencer proof's largest configuration: N = 64, 2x2, two
