@@ -154,7 +154,7 @@ the steps as measured:
 | --- | --- | --- | --- |
 | Whole-block synthesis, 666,918 cells, on a machine shared with layout runs | 1 h 27 min | 3.8 GB | `make synth` |
 | Standard cells to gates in Yosys, whole block in one run | 390 s | 7.1 GB | `scripts/netlist.py --check top --memory-limit 12`, as `make netlist` runs it with a 12 GB figure |
-| Verilator build of the gate netlist, hierarchical | stopped when its processes passed 12 GB, before any block was compiled | above 12 GB | same |
+| Verilator build of the gate netlist, hierarchical | stopped after 203 s, while its blocks were verilated, when its processes passed 12 GB | 12.1 GB | same |
 | `basic_4x4_n64` run on the netlist | not reached | | same |
 | Icarus build of the netlist and harness | 100 s | 7.0 GB | `make netlist` (reset check) |
 | Icarus reset run, 407 checked cycles | 150 s | 2.5 GB | same |
@@ -357,8 +357,8 @@ feature or check not yet built.
 - `basic_4x4_n64` has not yet run on the whole-block netlist, so the
   top-level netlist check fails and its 7 GB figure is a limit, not a
   measurement. With a 12 GB figure the conversion to gates passed (390 s,
-  7.1 GB), but Verilator's front end read the whole gate netlist at once
-  and the build passed 12 GB before any block was compiled. The conversion
+  7.1 GB), but Verilator's front end took 7.8 GB for the whole gate netlist, and
+  with the blocks verilated beside it the build passed 12 GB. The conversion
   and the build have to run module by module, with the other modules read
   as black boxes. The conversion and the hierarchical Verilator build have
   run on unit netlists only (`tce_out` passed `basic_4x4_n64` in place of
