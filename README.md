@@ -215,8 +215,8 @@ a missing report or section, on negative setup or hold slack at either
 corner, on a router DRC violation and on an unrouted net.
 
 These are the routed runs, each row as `syn/report.py` prints it after
-`make pnr UNIT=...`. Peak memory and wall time are summed over the flow's
-steps, on a machine shared with other jobs.
+`make pnr UNIT=...`. Peak memory is that of the flow's largest step and wall
+time is the sum of its steps, on a machine shared with other jobs.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
