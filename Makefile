@@ -33,17 +33,18 @@ ELAB_MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_6
 need_tool = command -v $(1) >/dev/null || { echo "$@: $(1) not found on PATH" >&2; exit 1; }
 need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 
-.PHONY: ci lint elab test coverage model accept mutants mutants-ci mutants-draw equiv
+.PHONY: ci lint elab test coverage coverage-report model accept mutants mutants-ci mutants-draw equiv
 .PHONY: synth pnr netlist formal clean
-.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(PROOFS))
 
+# Lint, elaboration and the proofs are single-threaded, so they share the JOBS
+# slots, and each target's output is printed whole when it ends
 ci:
-	@$(MAKE) lint
-	@$(MAKE) elab
-	@$(MAKE) formal
+	@test -n "$(PROOFS)" || { echo "formal: no formal/*.sby file" >&2; exit 1; }
+	@$(MAKE) -j $(JOBS) --output-sync=target $(addprefix formal-,$(PROOFS)) lint elab
 	@$(MAKE) mutants-ci
-	@$(MAKE) coverage
 	@$(MAKE) test
+	@$(MAKE) coverage-report
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -103,27 +104,33 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 		test -n "$$cells" || { echo "elab $*: no cell count in $(BUILD_DIR)/elab/$*.stat"; exit 1; }; \
 		echo "elab $*: $$cells cells, no latch, logic loop, undriven or multiply driven net"
 
-# Simulation
-test:
-	@$(call need_tool,verilator)
-	@$(PYTHON) scripts/run_tests.py -j $(JOBS)
-
-# Coverage of the RTL over every test, in its own build folder
+# Simulation. The testbenches are built with coverage, so every run also writes
+# its coverage data and make coverage-report checks the last run's figures
+# without running the tests again.
 COVER_DIR := $(BUILD_DIR)/cover
 COVER_TARGET := 90
 
-coverage:
+test:
 	@$(call need_tool,verilator)
+	@rm -rf $(COVER_DIR)/dat $(BUILD_DIR)/test/summary.json
+	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --coverage $(COVER_DIR)/dat
+
+# Coverage of the RTL over every test, with or without a new run
+coverage:
+	@status=0; \
+		$(MAKE) test || status=1; \
+		$(MAKE) coverage-report || status=1; \
+		test $$status -eq 0 || { echo "coverage: FAILED"; exit 1; }
+
+coverage-report:
 	@$(call need_tool,verilator_coverage)
 	@$(call need_file,dv/coverage_waivers.txt)
-	@rm -rf $(COVER_DIR)/dat $(COVER_DIR)/report $(COVER_DIR)/test/summary.json
-	@status=0; \
-		$(PYTHON) scripts/run_tests.py -j $(JOBS) --build-dir $(COVER_DIR) \
-			--coverage $(COVER_DIR)/dat || status=1; \
-		$(PYTHON) scripts/coverage.py --data $(COVER_DIR)/dat \
-			--summary $(COVER_DIR)/test/summary.json --waivers dv/coverage_waivers.txt \
-			--out $(COVER_DIR)/report --target $(COVER_TARGET) || status=1; \
-		test $$status -eq 0 || { echo "coverage: FAILED"; exit 1; }
+	@$(call need_file,$(BUILD_DIR)/test/summary.json)
+	@rm -rf $(COVER_DIR)/report
+	@$(PYTHON) scripts/coverage.py --data $(COVER_DIR)/dat \
+		--summary $(BUILD_DIR)/test/summary.json --waivers dv/coverage_waivers.txt \
+		--out $(COVER_DIR)/report --target $(COVER_TARGET) \
+		|| { echo "coverage: FAILED"; exit 1; }
 
 # Mutants
 mutants-draw:
@@ -157,17 +164,19 @@ accept:
 		|| { echo "accept: dv/model/tcemodel/accept.py does not exist yet" >&2; exit 1; }
 	$(MODEL_ENV) $(PYTHON) -m tcemodel.accept
 
-# Formal proofs
+# Formal proofs, each in its own folder, JOBS of them at a time
+PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+
 formal:
+	@test -n "$(PROOFS)" || { echo "formal: no formal/*.sby file" >&2; exit 1; }
+	@$(MAKE) -j $(JOBS) --output-sync=target $(addprefix formal-,$(PROOFS))
+
+$(addprefix formal-,$(PROOFS)): formal-%:
 	@$(call need_tool,sby)
-	@ls formal/*.sby >/dev/null 2>&1 || { echo "formal: no formal/*.sby file" >&2; exit 1; }
 	@mkdir -p $(BUILD_DIR)/formal
-	@for proof in formal/*.sby; do \
-		name=$$(basename $$proof .sby); \
-		sby -f -d $(BUILD_DIR)/formal/$$name $$proof > $(BUILD_DIR)/formal/$$name.log 2>&1 \
-			&& echo "formal $$name: PASS" \
-			|| { tail -20 $(BUILD_DIR)/formal/$$name.log; echo "formal $$name: FAILED"; exit 1; }; \
-	done
+	@sby -f -d $(BUILD_DIR)/formal/$* formal/$*.sby > $(BUILD_DIR)/formal/$*.log 2>&1 \
+		&& echo "formal $*: PASS" \
+		|| { tail -20 $(BUILD_DIR)/formal/$*.log; echo "formal $*: FAILED"; exit 1; }
 
 # OpenROAD flow on ASAP7, in build/syn/$(UNIT)
 ORFS = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \

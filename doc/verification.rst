@@ -51,9 +51,29 @@ find no free bank while the sink runs gets a ``WAITOUT`` in front of it, and a
 drop with NO_BANK is only written with the sink stopped (``SINK 0``) and a
 ``POLL`` on ``STATUS`` that shows the banks held. Packet counters and the DONE
 and LOW_CONF bits are read only after the packets they count have left, and an
-idle gap must stay at least four cycles away from ``IDLE_LIMIT``. A reset with
-packets still inside the block marks them optional. It needs a stopped sink,
-or ``cuts_output`` on a reset that follows a ``LATCHECK`` of a long packet.
+idle gap must stay at least four cycles away from ``IDLE_LIMIT``, unless it
+is marked exact. The script counts such a gap to the cycle, so a case can put
+it one cycle below the limit or on it. A reset with packets still inside the
+block marks them optional. It needs a stopped sink, or ``cuts_output`` on a
+reset that follows a ``LATCHECK`` of a long packet.
+
+Two script commands tie an input beat to one edge. ``APBWSYNC`` starts an APB
+write so that it completes a given number of edges before the handshake of
+the next ``BEAT``, or after it for a negative number, and the testbench checks
+that the two landed that far apart. ``SYNCLAST`` makes the sink hold back the
+TLAST beat of the packet now leaving until the next ``BEAT`` is presented, so
+the TLAST handshake and that beat's handshake share one edge, and the
+testbench checks that they did. The two can tie a write, a TLAST handshake
+and a start of packet together. ``APBWRESET`` starts an APB write and a reset
+together, in the write's setup or access phase. The generator takes the
+release before the start of packet, and an apply or any other write before
+the beat when it completes on the beat's edge or earlier. A counter or status
+clear is placed against each event by the edge at which the interface
+specification records it (the handshake edge for an output packet released
+by ``SYNCLAST``, one edge after the beat for a stray, and one edge per cause
+from there), with the clear winning on a counter and the event on a status
+bit when the two meet. Every bit of every read is then
+decided, so no case needs ``mask`` for such a write.
 
 A case that names several builds runs on each of them, so the generator
 models every listed build and stops with an error if their scripts or
@@ -104,8 +124,12 @@ The other keys belong to the generator.
      - Keys
      - Effect
    * - ``reset``
-     - ``cycles``, ``cuts_output``
-     - reset, then the model's reset values
+     - ``cycles``, ``cuts_output``, ``write`` (``addr``, ``data``,
+       ``strb``, ``phase``)
+     - reset, then the model's reset values. With ``write``, the reset
+       starts in the setup phase of that write, which then completes after
+       the reset and acts, or with ``phase`` ``access`` on the edge that
+       completes it, where the reset wins.
    * - ``config``
      - ``n_log``, ``cp_eighth``, ``nrx``, ``nss``, ``nsym``, ``niter``,
        ``precursor``, ``lmin``, ``out_scale``, ``beta``, ``long_ratio``,
@@ -115,9 +139,11 @@ The other keys belong to the generator.
      - writes CFG0 to CFG2 and the named registers and tables, then APPLY
        unless ``apply`` is false. ``slice`` keeps only part of the writes.
    * - ``write``, ``read``
-     - ``addr`` (number or register name), ``data``, ``strb``, ``err``
+     - ``addr`` (number or register name), ``data``, ``strb``, ``err``,
+       ``mask``
      - one access, the expected result taken from the model. ``err`` is
-       what the case expects and is checked against the model.
+       what the case expects and is checked against the model. A read
+       compares only the bits set in ``mask``.
    * - ``read_all``
      - none
      - reads every register and table word
@@ -129,9 +155,11 @@ The other keys belong to the generator.
        ``offset``, ``extra`` as [delay, amplitude] pairs), ``snr_db``,
        ``backoff``, ``rms``, ``interferers`` (``tones``, ``level_db``,
        ``signs``, ``antennas``), ``erase`` (``antenna``, ``symbols``,
-       ``tones`` or ``fraction``), ``abort`` (``cause``, ``at``, ``tail``),
-       ``cut``, ``gaps``, ``during``, ``latency``, ``excise_every_pass``,
-       ``excise_last_pass``, ``label``
+       ``tones`` or ``fraction``), ``rail_antennas``, ``rail_values``,
+       ``abort`` (``cause``, ``at``, ``tail``, ``step``), ``cut``, ``gaps``
+       (``after``, ``cycles``, ``exact``), ``during``, ``latency``,
+       ``at_release``, ``write_with_sop`` (``addr``, ``data``, ``strb``,
+       ``offset``), ``excise_every_pass``, ``excise_last_pass``, ``label``
      - one packet with the active configuration. ``abort`` tampers with beat
        ``at`` (``first``, ``middle``, ``before_last``, ``last`` or a number)
        and keeps the ``rest``, ``none`` or a number of the beats after it.
@@ -143,14 +171,26 @@ The other keys belong to the generator.
        antenna). ``excise_every_pass`` makes generation fail unless every
        link of the packet excises a tone in every iteration after the first.
        ``excise_last_pass`` (a string of 0 and 1, link 0 first) relaxes the
-       last iteration to exactly the links marked 1.
+       last iteration to exactly the links marked 1. ``rail_antennas`` puts
+       every sample of those antennas at the two ``rail_values`` (the rails
+       unless given). A tone gap or duplicate moves the index by ``step``
+       (2 unless given). ``at_release`` sends the start of packet on the
+       edge of the oldest output packet's TLAST handshake, and
+       ``write_with_sop`` completes a write ``offset`` edges before the
+       start of packet.
    * - ``random_packets``
      - ``count``, ``n_log``
      - configurations, tone maps and training drawn from the seed, one
        packet each
    * - ``stray``
-     - ``count``, ``tlast``
-     - beats without a start of packet
+     - ``count``, ``tlast``, ``write_with`` (``addr``, ``data``, ``strb``,
+       ``offset``)
+     - beats without a start of packet. ``write_with`` completes a write
+       ``offset`` edges before the first of them.
+   * - ``gap_claims``
+     - ``count``
+     - single-beat packets with tone index 2 and TLAST, each of which
+       claims a bank and aborts with TONE_GAP
    * - ``idle``, ``sink``, ``waitout``
      - ``cycles``, ``percent``, ``leave`` and ``max_cycles``
      - the script commands of the same name. ``waitout`` waits for all but
@@ -158,9 +198,117 @@ The other keys belong to the generator.
    * - ``poll_busy``, ``poll_free``
      - ``banks``, ``max_cycles``
      - polls STATUS until the banks are READY or DRAIN, or all FREE
+   * - ``poll``
+     - ``addr`` (STATUS unless given), ``value``, ``mask``, ``max_cycles``
+     - polls a register until the bits in ``mask`` equal ``value``
    * - ``irq``
      - none
      - checks ``o_irq``
+
+Test cases
+----------
+
+Every case names its builds and describes itself in its ``description`` key.
+The table groups them by the part of the interface specification they
+exercise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Cases
+     - Rules checked
+   * - Sizes and formats
+     - ``basic_4x4_n64``, ``size_n128_cp8``, ``size_n256``, ``size_n512``,
+       ``antennas_iterations``, ``streams_nsym3``, ``tone_map_edges``,
+       ``tone_map_full_and_last``
+     - every N, prefix, antenna, stream, symbol and iteration count, the
+       Hadamard cover and the Nsym = 3 inverse, maps with no, one or few
+       used tones, all 512 tones used and tone 511 alone
+   * - Algorithm corners
+     - ``noise_only``, ``long_channel``, ``corner_precursor_wrap``,
+       ``corner_all_saturated``, ``saturation_threshold``,
+       ``erased_antenna``, ``interferers``, ``interferers_no_excision``,
+       ``excise_every_tone``, ``floor_sweep``, ``scale_floor_lmin``,
+       ``register_extremes``, ``ignored_inputs``
+     - the tap decision and its flags, the precursor window, saturation
+       only at -2048 and 2047, erasure and excision down to NO_TONES, the
+       excision floor, output scaling, PRECURSOR and LMIN at 128, OUT_SCALE
+       31, all-zero input, and map bits, training bits, saturated samples
+       and erase flags that must be ignored
+   * - Input checks
+     - ``abort_tone_gap``, ``abort_tone_dup``, ``abort_early_last``,
+       ``abort_missing_last``, ``abort_truncated_sop``,
+       ``abort_truncated_idle``, ``idle_limit_exact``,
+       ``idle_while_discarding``, ``abort_streams``,
+       ``cover_unused_parts``,
+       ``tone_index_odd``, ``tone_index_symbol_edge``,
+       ``last_cause_sequence``, ``cause_pileup``,
+       ``corner_abort_while_draining``, ``abort_symbols_while_draining``,
+       ``seq_wrap``
+     - every cause, its counter, LAST_CAUSE after each one and the ABORT
+       bit, a cover check confined to the used rows and columns, two causes on one beat followed by a third on the next,
+       discarding up to TLAST, recovery on the next beat, IDLE_LIMIT one
+       cycle below and on its value up to 65,535 and never outside a
+       packet, odd tone indices, a repeated or early tone 0 at a symbol
+       boundary, aborts between
+       symbols while the other bank drains, the sequence number at every
+       claim and its wrap
+   * - Banks and drops
+     - ``drop_no_bank``, ``drop_one_bank``, ``release_start``,
+       ``truncate_no_free_bank``, ``truncate_one_bank``,
+       ``release_claim_one_bank``, ``release_claim_bank_order``,
+       ``bank_status``, ``bank_status_one_bank``, ``queued_behind_process``,
+       ``drain_under_stall``
+     - NO_BANK and the DROP bit, a truncating start of packet that claims
+       the bank it frees, a start of packet on the edge of the TLAST
+       handshake that frees a bank, the lowest-numbered FREE bank, STATUS
+       codes, DRAIN under a stalled sink, STREAMS before the bank check,
+       processing in arrival order
+   * - Registers and interrupts
+     - ``registers_reset_values``, ``registers_pslverr``,
+       ``registers_failed_writes``, ``registers_w1c_counters``,
+       ``strobes_w1s_w1c``, ``clear_meets_event``
+     - reset values, PSLVERR and that a failed write changes nothing,
+       reserved bits, byte strobes, W1S and W1C, the enables and
+       ``o_irq``, CLEAR_COUNTERS, a clear on the edge of an event
+   * - Shadowing
+     - ``writes_during_packet``, ``corner_tone_map_change``,
+       ``apply_during_packet_all``, ``apply_at_start_of_packet``
+     - writes and applies during a packet, tone maps changed between
+       back-to-back packets at 64, 128 and 512 tones, an APPLY on the edge
+       of a start of packet and one or two edges away
+   * - Reset
+     - ``reset_alone``, ``reset_mid_traffic``,
+       ``reset_mid_traffic_registers``, ``reset_during_apb``
+     - one- to eight-cycle resets alone and in every bank state, each
+       followed in the first cycle by an APB access or a start of packet,
+       every register back at its reset value, and a reset during an APB
+       write
+   * - Random traffic
+     - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``
+     - random formats, maps and training, with and without sink stalls
+   * - Latency
+     - ``latency_n64``, ``latency_n512``, ``latency_excision``,
+       ``latency_worst_n64``, ``latency_worst_n512``,
+       ``latency_worst_no_excision``
+     - the latency figures of the requirements
+
+``clear_meets_event`` puts a clear on every edge around an event, with
+every bit checked. With a stray beat accepted at edge t, a CLEAR_COUNTERS or
+STRAY clear runs from t - 2 to t + 7. With a start of packet at edge t that
+truncates an open packet and fails on its tone index, TRUNCATED is recorded
+at t + 1 and TONE_GAP at t + 2, and a CLEAR_COUNTERS or ABORT clear runs from
+t - 1 to t + 4. A clear at t + 1 therefore leaves ``CNT_TRUNCATED`` at zero
+and ``CNT_TONE_GAP`` at one, and an ABORT clear at t + 2 leaves the bit set.
+With an output TLAST handshake held to edge t, a CLEAR_COUNTERS or DONE
+clear runs from t - 2 to t + 2, so a clear at t leaves ``CNT_PACKETS`` at
+zero and DONE set.
+
+Reads after ``WAITOUT`` start their setup phase at the edge of the last TLAST
+handshake or later, because the scoreboard counts the packet at that edge.
+The interface specification records the packet counters, DONE and LOW_CONF
+at that same edge, so these reads see them without a wait.
 
 Running
 -------
@@ -311,12 +459,13 @@ excise about one tone per link at 0 to 10 dB and none from 25 dB on.
 Coverage
 --------
 
-``make coverage`` measures how much of the RTL the tests reach. It builds the
-three top-level testbench builds and the unit testbenches again with
-Verilator line and user coverage, in ``build/cover``, and runs every test that
-``make test`` runs. Each run writes its own coverage file. The files are
-merged with ``verilator_coverage`` and the figures are taken from ``rtl/``
-alone, so testbench code never counts.
+``make coverage`` measures how much of the RTL the tests reach. ``make test``
+builds the three top-level testbench builds and the unit testbenches with
+Verilator line and user coverage, and each run writes its own coverage file
+to ``build/cover/dat``. ``make coverage-report`` merges the files of the last
+test run with ``verilator_coverage`` and takes the figures from ``rtl/``
+alone, so testbench code never counts. ``make coverage`` runs both, and CI
+runs the report after its own test run, so no test runs twice.
 
 We report two figures per module. A line is a source line that holds a
 Verilator coverage point, and it counts as reached when any block or branch
@@ -337,10 +486,10 @@ source line or any point.
 
    make coverage
 
-From an empty build folder it takes about two and a half minutes on two
-cores. The report lands in ``build/cover/report``: the merged data, the
-annotated sources and ``missed.txt``, the list of points that were not
-reached.
+From an empty build folder it takes about four minutes on two cores of a
+loaded machine, nearly all of it in the five Verilator builds. The report
+lands in ``build/cover/report``: the merged data, the annotated sources and
+``missed.txt``, the list of points that were not reached.
 
 Exclusions
 ~~~~~~~~~~
@@ -384,8 +533,9 @@ only. They watch the ports, the bank states and the abort causes.
    * - Packet flow
      - an abort while a bank drains, a start of packet right after an
        abort, back-to-back packets, a start of packet at the TLAST handshake
-       that frees a bank, both banks held by the output, an output stall, a
-       gap between input beats
+       that frees a bank, the same with no other bank FREE, a truncating
+       start of packet with no bank FREE, both banks held by the output, a
+       QUEUED bank, an output stall, a gap between input beats
    * - Output packets
      - each N, both CP lengths, each Nrx, Nss, Nsym and Niter, a non-zero
        ``PRECURSOR``, ``LMIN`` above 1, saturated and erased samples, a map
@@ -394,7 +544,9 @@ only. They watch the ports, the bank states and the abort causes.
      - NOISE_ONLY, LONG, EXCESS, NO_TONES and an excised tone
    * - Registers
      - PSLVERR on a read and on a write, a write and an apply during a
-       packet, ``o_irq``
+       packet, an APPLY on the edge of a start of packet, CLEAR_COUNTERS and
+       a STRAY clear in the cycle of a stray event, a STATUS read during
+       ingest, a header with sequence number 0xFFFF, ``o_irq``
    * - Reset
      - a reset with a bank busy and with a bank draining, a beat and an APB
        access completing at the second edge after reset
@@ -408,8 +560,8 @@ until it equals the link level's exponent.
 Results
 ~~~~~~~
 
-These figures were measured by ``make coverage``. The ``latency_excision``
-run is a known issue, so its data is not counted.
+These figures were measured by ``make coverage`` over 148 runs, all of them
+passing.
 
 .. list-table::
    :header-rows: 1
@@ -419,16 +571,20 @@ run is a known issue, so its data is not counted.
      - Result
    * - Lines
      - 90%
-     - 2,604 of 2,605 (99.9%)
+     - 2,595 of 2,596 (99.9%)
    * - Branches
      - 90%
-     - 765 of 772 (99.0%)
+     - 758 of 764 (99.2%)
    * - Cover points
      - all
-     - 57 of 57
+     - 65 of 65
 
 Reading the RTL, we believe the points below cannot be reached by any
-stimulus. They stay in the figures.
+stimulus. They stay in the figures. The run above left 7 points unreached,
+one fewer than this list. One of the two ``tce_mem_banks`` points was reached
+by a case added with ``reset_during_apb``, ``tone_map_full_and_last`` and
+``idle_while_discarding``, and it has not yet been worked out which one. The
+both-banks-QUEUED state did not occur in those cases on the two-bank builds.
 
 .. list-table::
    :header-rows: 1
@@ -436,7 +592,7 @@ stimulus. They stay in the figures.
    * - Point
      - Why it is not reached
    * - Counter saturation in ``tce_csr`` (``sat_add``)
-     - It takes 2^32 events.
+     - It takes 2^32 events. The ``tce_csr_counters`` proof covers it.
    * - Saturation of the sample counts in ``tce_ingest`` (``add_saturate``)
      - A packet holds at most 4 x 512 x 4 = 8,192 samples, below 65,535.
    * - ``tce_ingest`` cause queue, a first cause while one is pending
@@ -462,17 +618,21 @@ Formal proofs
 another, and stops at the first one that does not pass. A proof that ends
 undecided fails like a counterexample. Every proof here is unbounded. The
 ``abc pdr`` proofs hold in every reachable state, and the ``smtbmc`` proofs
-are by k-induction, whose depth (3 or 6) is the length of the induction
-window and not a limit on the cycles covered. Each harness resets the design
-in its first cycle and lets reset come back at any later cycle. Yosys reads
+are by k-induction, whose depth (2 to 6, and 36 for the tapdet noise run) is
+the length of the induction window and not a limit on the cycles covered.
+One run, ``tce_xform_bmc``, is bounded. It checks the engine contract for 64
+cycles after reset and is not a proof of it (see "Unit contracts"). Each harness but the counter
+proof's resets the design in its first cycle and lets reset come back at any
+later cycle. Yosys reads
 immediate assertions only, so each property is written in its harness as an
 assertion over counters and flags, and the same property runs as concurrent
 SVA in every top-level simulation (see below).
 
-The units are proved against the bank state machine itself. The ingest and
-output harnesses instantiate ``tce_mem_banks`` next to the unit and drive the
-other transitions from free inputs, restricted to the pulses that the bank
-proof allows. The bank proof in turn assumes that each unit sends only those
+The units are proved against the bank state machine itself. The ingest,
+output and sequencer harnesses instantiate ``tce_mem_banks`` next to the unit,
+through ``formal/tce_formal_banks.sv``, which also holds the first-cycle reset
+and the pulses that the bank proof allows, and drive the other transitions
+from free inputs restricted to those pulses. The bank proof in turn assumes that each unit sends only those
 pulses and finishes its stage in bounded time. The table shows where each of
 those assumptions is proved.
 
@@ -490,6 +650,8 @@ those assumptions is proved.
      - ``tce_out_stream``
    * - process start and done, and the PROCESS bound
      - ``tce_seq`` and ``tce_seq_bound``
+   * - ingest queues its banks in claim order (``tce_bank_chain`` only)
+     - ``tce_ingest``
 
 Ingest
 ~~~~~~
@@ -520,6 +682,8 @@ decision reads them. The proof shows the following.
   that is, its packet has ended and it will be queued or aborted within 7
   cycles. The overlap that ``tce_mem_banks`` asserts on therefore comes only
   from those closing windows.
+* The bank of the last claim is never queued while the other bank is INGEST,
+  so banks are queued in claim order.
 
 A packet has Nsym * N / 2 beats, and without ``IDLE_LIMIT`` its source may
 pause without end, so the time from claim to QUEUED has no bound of its own.
@@ -537,11 +701,12 @@ a tone takes one to four beats. The harness predicts the packet from the
 draining bank's tone map: six header beats with indices 0 to 5, then every
 used tone in increasing order, each in B beats j = 0 to B - 1, with TLAST on
 the last beat only, or on header beat 5 when no tone is used. The work is
-split into six runs, all by k-induction with Yices. Three prove lemmas about
-the unit's own state. The place, walker and data runs assume the pipeline
-lemmas, and the order and stream runs assume all three, so no run relies on
-its own result. The lemmas read registers only, so they are proved and assumed in
-every cycle after the first reset.
+split into seven runs, all by k-induction. The two sample runs use
+Bitwuzla, which proves them several times faster than Yices, and the others
+use Yices. Three runs prove lemmas about the unit's own state. The place,
+walker, round and data runs assume the pipeline lemmas, and the order and
+stream runs assume all three, so no run relies on its own result. The lemmas read registers only, so they are proved
+and assumed in every cycle after the first reset.
 
 .. list-table::
    :header-rows: 1
@@ -582,15 +747,37 @@ every cycle after the first reset.
        least once in every 4 cycles, a handshake comes at least every 4
        cycles. Drain start and release are the pulses the bank proof allows,
        and release comes exactly at the TLAST handshake.
+   * - ``tce_out_round``
+     - depth 2
+     - Every beat in the read pipeline and at the tone select holds the
+       stored samples of its own tone, beat and links, with its links' zero
+       and shift controls, and the round stage gives the output conversion
+       of those samples (``sat16(shift(m, -(e_W + S)))`` on I and Q, see
+       the interface specification, "Output conversion") and the number of
+       them whose I or Q saturates. Positions at or above Nrx * Nss and links
+       with NO_TONES give zero.
    * - ``tce_out_data``
-     - depth 6
-     - Every data beat carries, for each of its four link positions, the
-       sample that the estimate memory returned for its own tone, beat and
-       link, and zero in the positions at or above Nrx * Nss. The memory is
-       modelled so that each macro and lane returns a value naming its
-       address, lane and macro, and every link has exponent 0 and output
-       scale 0, so each sample leaves unchanged. The shift, rounding and
-       saturation themselves are left to the scoreboard.
+     - depth 2
+     - Each data beat leaves the port with the data and TUSER that the round
+       stage gave it, and the saturated-sample count at the TLAST handshake
+       is the sum of the counts of every data beat that entered the FIFO.
+
+The two sample runs model the estimate memory so that macro m returns, on
+lane t, I = {address, t} XOR K_I and Q = m XOR K_Q, two cycles after the
+address, for a key K chosen freely at reset and held. Each sample then names
+its own place, and any 16-bit word stands in any place for some key. Link
+exponents and NO_TONES are free in each bank's records and change only while
+the bank is in PROCESS, and ``OUT_SCALE`` is free per packet, so the runs cover
+every 8-bit exponent (beyond the specified -51 to 50) and every value of S
+from -32 to 31. The reference conversion is written from the interface
+specification in ``dv/tb/tce_tb_convert_pkg.sv``, apart from the RTL. It was
+compared once, by hand and outside any make target, with the formula
+evaluated in Python over every 8-bit exponent and every scale for ten
+mantissas including both limits, and matched it. The RTL and the
+specification agree, and neither run found a case where they differ. Together with the stream run,
+which shows that every beat that enters the FIFO leaves exactly once, the
+count reported at the TLAST handshake is the number of samples of the packet
+whose I or Q saturates.
 
 Together these give the drain bound. A packet has P = 6 + U * B beats for U
 used tones, so with TREADY high at least once in every 4 cycles its TLAST
@@ -602,10 +789,15 @@ Planted faults in copies of ``tce_out`` check that these runs can fail: a
 credit limit one too high, a FIFO read pointer that also moves on a stall, a
 walker that repeats a tone in place of the next, TLAST one tone early, a
 tone select one stage late, an estimate address one stage late, and link
-controls taken from the wrong beat. Each left one of the six runs unproved
-(the lemma, walker, order or data run), so ``make formal`` would fail on
-each. With ``CLOSE_MAX`` set to 6, the ``tce_ingest`` proof fails with a
-counterexample.
+controls taken from the wrong beat. Each left one of the runs unproved (the
+lemma, walker, order or sample run), so ``make formal`` would fail on each.
+These faults were run when the sample check was one run with every exponent
+at zero. Against the two sample runs of today, four more faults were run:
+truncation in place of rounding, a saturation count that looks at I only, a
+shift clamped at 15 in place of 16 (so -1 * 2^16 leaves unsaturated as
+-32768), all left ``tce_out_round`` unproved, and a count of saturated beats
+in place of samples left ``tce_out_data`` unproved. With ``CLOSE_MAX`` set
+to 6, the ``tce_ingest`` proof fails with a counterexample.
 
 Sequencer
 ~~~~~~~~~
@@ -628,31 +820,39 @@ real units.
    * - Unit
      - Contract, checked as SVA in every top-level case and in the unit's own testbench
      - Figure
+     - Proof (see "Unit contracts")
    * - ``tce_refill``
      - a job offered on either channel is accepted within
      - 6 N/8 + 64 cycles
+     - none, simulation only
    * - ``tce_refill``
      - blocks start in acceptance order, each after at most this many idle
        feed cycles
      - 3 N/8 + 48 cycles
+     - none, simulation only
    * - ``tce_refill``
      - excision results in order, each within this many cycles of its
        acceptance or the previous result
      - 6 N/8 + 64 cycles
+     - none, simulation only
    * - ``tce_xform``
      - whole blocks in order, the first word after the last input word and
        within this many cycles of the first
      - 2 N/8 + 32 cycles
+     - bounded only, ``tce_xform_bmc`` (not a proof)
    * - ``tce_tapdet``
      - one decision per inverse block, after its last word
      - exactly 8 cycles
+     - ``tce_tapdet_decision``
    * - ``tce_tapdet``
      - one noise result per inverse block, in order, within this many cycles
        of its last word or the previous result
      - 32 cycles
+     - ``tce_tapdet_noise``, with at most 9 inverse blocks waiting
    * - ``tce_tapdet``
      - the antenna step answered within
      - 16 cycles
+     - ``tce_tapdet_antenna``
 
 ``tce_seq`` proves by k-induction (depth 3) that a QUEUED bank enters PROCESS
 within 4 cycles when none is processing, that its start and done pulses are
@@ -671,13 +871,32 @@ tone. Ingest claims, aborts and queues the other bank freely, which includes
 an abort between two training symbols while a bank processes, and the output
 drains at will. It leaves out other sizes, more than four links, three or
 four iterations, the one-bank build, the contents of jobs and results, and
-the inside of refill, the engine and tapdet, whose contracts are checked in
-simulation only. The window rule is argued from those contracts, and
+the inside of refill and the engine, whose contracts are checked in
+simulation only, and the inside of tapdet, whose contracts are proved apart
+(see "Unit contracts"). The window rule is argued from those contracts, and
 ``a_answer_window`` in ``tce_seq`` checks it in every case. The bank proof
-keeps its own abstract bounds (8 cycles for ingest and processing), because
-a counter that reaches the proved figure of 8,990 cycles does not converge
-under ``abc pdr``. The chain from the unit bounds to the bank bound is
-therefore argued, not one proof.
+keeps its own abstract bounds (8 cycles for ingest and processing) and counts
+from the claim. ``tce_bank_chain`` carries the unit figures instead. It runs
+the bank state machine with the end of each input packet as a free event, as
+the ingest harness sees it, and assumes what the unit proofs give: ingest
+closes the bank within 7 cycles of that end (``tce_ingest``), the sequencer
+starts the oldest QUEUED bank within 4 cycles once none is processing
+(``tce_seq``) and finishes it within 8,990 cycles (``tce_seq_bound``, N = 64,
+2x2, two iterations), and ingest queues its banks in claim order
+(``tce_ingest``, which asserts that the bank of the last claim is never
+queued while the other bank is INGEST). It proves by k-induction (depth 2)
+that every bank whose packet has ended is READY or FREE within 7 + 2 * (4 +
+8,990) = 17,995 cycles of that end. A hand-written bound on the cycles that
+each state still has to go (its own stage, the other bank's turn when that
+one goes first, then its own start and processing) makes the proof
+inductive. It ties the harness's copy of the last claim to the bank state
+machine's own, so, like the block exponent runs, it reads the RTL without its
+assertions and checks the conditions in a separate check module. The drain
+does not enter, because READY counts as done, and the drain bound depends on
+the sink and on the packet's size (see "Output"). The figure holds for the
+configurations of the sequencer proof, whose largest gives the 8,990 cycles,
+and for two banks. Larger configurations and the one-bank build keep the
+argued chain.
 
 In simulation, ``dv/tb/tce_tb_progress.sv`` checks in every top-level case
 that a claimed bank reaches FREE or READY, a PROCESS bank READY, and a READY
@@ -689,13 +908,235 @@ source or sink that stops therefore never fires the check, and it is armed
 in every case. Its bounds are loose (170,274 cycles at 4x4, N = 512 and three
 iterations), so it finds hangs, not slowness.
 
+Unit contracts
+~~~~~~~~~~~~~~
+
+The tapdet contracts are proved on the real unit for every size. The harness
+(``formal/tce_tapdet_formal.sv``) instantiates ``tce_tapdet`` with its
+submodules, resets it in the first cycle and lets reset return at any later
+cycle. Sample data, exponents, tags, the link inputs of the antenna step and
+every configuration field are free in every cycle. None of the contracts reads
+them, so the script flattens the design, maps it to gates and removes every
+gate outside the cone of the assertions and assumptions. This cuts the
+squares, the products, the tap scan and the dividend and divisor paths of the
+divider, which leaves about 200 flops. The size is one of the free
+configuration fields, and a block needs only 8 words or more, so the runs
+cover N = 64 to 512 at once. The harness assumes only these input rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Given by
+   * - A block opens on a word with ``i_first`` while no block is open, every
+       later word of it comes without ``i_first``, and it closes on
+       ``i_last``. A block has at least 8 words.
+     - ``tce_xform``, which returns whole blocks of N/8 words with the tag on
+       the first word (N is at least 64)
+   * - ``i_antenna_start`` only while no antenna step is open
+     - ``tce_seq``, which raises it only in ``SEQ_ANTENNA`` and waits for the
+       answer in ``SEQ_ANTENNA_WAIT``
+   * - At most 9 inverse blocks have ended without their noise result
+     - not proved. The sequencer's records allow two noise results pending
+       per link (see below).
+
+The three runs prove the three contracts of the table above.
+
+* ``tce_tapdet_decision`` (``abc pdr``) shows that ``o_decision_valid`` is
+  high exactly 8 cycles after the last word of each inverse block and at no
+  other time, and that the decision carries the link of that block.
+* ``tce_tapdet_antenna`` (``abc pdr``) shows that the antenna result comes
+  only for an open step and within 16 cycles of ``i_antenna_start``.
+* ``tce_tapdet_noise`` (k-induction, depth 36) shows that a noise result
+  comes only while an inverse block is waiting for it, that the count of
+  cycles with a block waiting and no result stays below 32, and that the
+  results come in block order. For the order, the harness watches one block,
+  chosen freely at its last word, and counts the older blocks still waiting.
+  The result that comes once they have left carries the watched block's
+  link. Hand-written lemmas make the induction close: the count of waiting
+  blocks equals the blocks held in the scan pipeline, the noise pipeline, the
+  request queue, the divider and the output register, the watched block sits
+  at its place in that order, and the queue pointers and divider steps are in
+  range. The lemmas read the unit's registers by hierarchical name, so this
+  run reads the RTL and the harness together with ``SYNTHESIS`` defined,
+  which leaves out the unit's own concurrent assertions. The gap is at most
+  21 cycles from the last word when the divider is idle, and 10 cycles
+  between results when requests queue.
+
+The rate rule is needed because the divider takes 10 cycles a request while
+an inverse block at N = 64 can end every 8 cycles, and the request queue holds
+8. With at most 9 blocks waiting, the queue never overflows. The sequencer
+does not bound this count by itself. Its link records allow up to two noise
+results pending per link, and the order assertion in ``tce_tapdet`` allows 32
+blocks waiting. What should keep the count low is that a link's next inverse
+block comes only after its forward block has passed the same engine, so
+inverse blocks reach the divider at about half the engine's block rate or
+less. That argument was not checked against the sequencer, and no proof
+covers it. In simulation the queue assertions in ``tce_tapdet_noise`` check
+the queue in every case (see the README's known issues).
+
+The engine contract has a bounded run only. ``tce_xform_bmc`` checks it at N =
+64 with free samples and tags and whole input blocks of 8 consecutive words,
+for the first 64 cycles after reset (``abc bmc3``). That is a bounded result
+and not a proof of the contract. The same harness
+(``formal/tce_xform_formal.sv``) was run once with ``abc pdr`` in place of
+the bounded engine, outside ``make formal``, and did not decide in 400 s.
+After the gate-level cut, the cone still holds about 1,100 flops: the tag
+delay lines of every delay-feedback stage, including those bypassed at N =
+64, and the control of the reorder buffer. An induction proof
+needs lemmas that tie the delay lines to the blocks in flight, which were not
+written.
+
+Planted faults show that each run can fail. They are deliberate test bugs,
+each applied to a copy of one file outside the repository.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Run
+     - Result
+   * - decision taken from pipeline stage 5 in place of stage 6
+     - ``tce_tapdet_decision``
+     - counterexample from reset
+   * - antenna pipeline of 13 stages in place of 6
+     - ``tce_tapdet_antenna``
+     - counterexample from reset
+   * - request queue read one entry past its read pointer
+     - ``tce_tapdet_noise``
+     - counterexample from reset, on the watched-block lemma
+   * - divider 12 steps longer
+     - ``tce_tapdet_noise``
+     - counterexample from reset, on the divider-step lemma
+   * - divider started only with two requests queued
+     - ``tce_tapdet_noise``
+     - unproved: the induction step fails on the gap, whose first violation
+       lies past the base-case depth, so ``make formal`` fails
+   * - engine tag queue read at its write pointer
+     - ``tce_xform_bmc``
+     - counterexample, a block leaves with another block's tag at cycle 34
+
+The refill contracts have no proof. ``tce_refill`` has seven submodules, two
+job channels with their own queues and a slot schedule on the engine input,
+and its figures come from queue depths and the largest waits seen in
+simulation. A harness needs the sequencer's job rules on both channels and
+lemmas for each queue, and this was not attempted.
+
+Counters and status bits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 32-bit counters cannot reach 2^32 - 1 in simulation, because that takes
+2^32 events and the testbench has no way to preload a counter. The
+``tce_csr_counters`` proof covers them instead. Its harness runs ``tce_csr``
+(``NUM_BANKS`` = 1) with free events, amounts, APB pins and reset, and
+rebuilds every counter and status bit from the ports. The clears are taken
+from the APB pins as the interface specification defines them: a write that
+completes at the edge, to ``CTRL`` with ``CLEAR_COUNTERS`` in a strobed byte,
+or to ``IRQ_STATUS`` with ones in a strobed byte. The bus is held to the APB
+rules (an access phase follows a setup phase or a wait state of the same
+access, with the address, data and strobes held). It proves at every edge:
+
+* that each counter is zero after a reset or a clear, even when an event
+  comes at the same edge;
+* that it otherwise adds its event's amount and stays at 2^32 - 1 once it
+  is there, also for the packet counters that add up to 65,535 at once;
+* that a status bit is set by its event, cleared only by a clear without an
+  event at the same edge, and that ``o_irq`` is the OR of the enabled bits.
+
+Unlike the other harnesses, this one does not reset the design in its first
+cycle. The counters and status bits start at any value, with only the
+access under way restricted (no write pending and no access phase in the
+first cycle). The induction closes at depth 2 (the file uses 4), so the
+proof covers every starting value, 2^32 - 1 included. With ``sat_add`` made to wrap, with the
+clear taken out of the counter reset, or with a status clear that wins over
+its event, copies of ``tce_csr`` failed the proof with a counterexample.
+
+``tce_csr`` carries the same properties as concurrent SVA in every top-level
+case (``a_counter_clear``, ``a_counter_step`` and ``a_counter_stays_full``,
+and ``a_event_wins_clear`` for the status bits). In simulation they check
+every counter step but never see a counter at its limit.
+
+Block exponents
+~~~~~~~~~~~~~~~
+
+The exponent ranges in the interface specification ("Block exponents") are
+proved where each exponent is formed, on a harness of the unit that forms it
+and from the ranges of that unit's inputs. Both runs read the unit's RTL
+without its own assertions and check the same ranges as immediate assertions
+in a separate check module.
+
+``tce_refill_exp`` runs the LS job queue of ``tce_refill`` with free jobs and
+free completions. Each accepted job is an excision pass or an inverse feed
+with A(r) at most 2048, and a job that reads the previous estimate (an
+excision pass, or a refill feed in iteration i > 1) carries an e_W of at most
+13 (i - 1) - 2. The run proves by k-induction (depth 2) that e_LS lies in -14
+to -2, and that e_F and e_X lie in -14 to 13 i - 15, so at most 37, both at
+the acceptance and in the exponent held for the feed and its shifts.
+
+``tce_xform_exp`` runs the reorder buffer of ``tce_xform``, where the output
+exponent is formed, with free sample data and free buffer RAMs, whole input
+blocks at one size N and block tags with an input exponent in -33 to 39 and 0
+to n halving stages. It proves by k-induction (depth 3) that every block
+leaves with e_out = e_in + h + sh - 4, less n for the inverse direction, with
+sh in -15 to 6 and e_out in -61 to 50. An inverse transform with every stage
+halving gives e_h in e_in - 19 to e_in + 2, and a forward transform with 1 to
+n halving stages gives e_W in e_h - 18 to e_h + 11, so in -51 to 50.
+
+Chained, the two runs give the table of the specification. An inverse
+transform fed at e_F in -14 to 37 returns e_h in -33 to 39, the range the
+engine accepts. The forward transform of the same iteration returns e_W at
+most e_F + 13, that is 13 i - 2, which is the premise of the refill run for
+the next iteration. Between the units the exponents are carried unchanged in
+the sequencer's link records and the job fields. No proof follows that path,
+so the assertions that check an exponent where it is only taken in stay
+simulation only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Exponent and range
+     - Status
+   * - ``tce_refill_jobs``, LS exponent at acceptance
+     - e_LS, -14 to -2
+     - proved by ``tce_refill_exp``
+   * - ``tce_refill_jobs``, feed exponent at acceptance
+     - e_F and e_X, -14 to 37
+     - proved by ``tce_refill_exp``
+   * - ``tce_xform``, output exponent of a block
+     - -61 to 50
+     - proved by ``tce_xform_exp``
+   * - ``tce_xform``, input exponent of a block
+     - -33 to 39
+     - simulation only. The engine takes the exponent from the tag. An
+       inverse block's exponent is e_F, in range by ``tce_refill_exp``, and a
+       forward block's is e_h as the sequencer stored it, whose path is not
+       proved.
+   * - ``tce_refill_forward``, window feed exponent
+     - e_h, -33 to 39
+     - simulation only. The unit passes e_h from the job unchanged.
+   * - ``tce_out``, exponent of a link while its tones are sent
+     - e_W, -51 to 50
+     - simulation only. The unit reads e_W from the sequencer's link
+       records, and the output conversion is proved for every 8-bit
+       exponent in any case.
+
+The bound on A(r) that the refill run assumes comes from ``tce_ingest``,
+which keeps the largest 12-bit magnitude of the antenna's samples in each
+bank's record. ``tce_ingest_max`` runs ``tce_ingest`` with every input and
+bank state free and proves by k-induction (depth 4) that A(r) of every bank
+and antenna stays at or below 2048.
+
 Results
 ~~~~~~~
 
-These times were measured by ``make formal``, which runs the proofs one at a
-time and took 3 minutes 23 seconds in all on a machine shared with other
-jobs. The ``abc pdr`` times vary with the load, and ``tce_ingest`` has taken
-up to 90 s.
+These times are per proof. ``make formal`` runs ``JOBS`` proofs at a time,
+and in CI the proofs share the two slots with lint and elaboration. All 20
+proofs and the bounded run passed in 3 min 30 s of ``make formal JOBS=2`` on
+a machine shared with other jobs. The ``abc
+pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
+before the claim-order assertion was added, and between 117 s and 157 s with
+it.
 
 .. list-table::
    :header-rows: 1
@@ -704,22 +1145,34 @@ up to 90 s.
      - Engine
      - Result
      - Time
+   * - ``tce_csr_counters``
+     - k-induction, depth 4
+     - pass
+     - 5 s
    * - ``tce_mem_banks``
      - abc pdr
      - pass
-     - 4 s
+     - 3 s
+   * - ``tce_bank_chain``
+     - k-induction, depth 2
+     - pass
+     - 2 s
    * - ``tce_ingest``
      - abc pdr
      - pass
-     - 53 s
+     - 125 s
    * - ``tce_ingest_one_bank``
      - abc pdr
      - pass
-     - 32 s
+     - 38 s
+   * - ``tce_ingest_max``
+     - k-induction, depth 4
+     - pass
+     - 12 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass
-     - 4 s
+     - 5 s
    * - ``tce_out_place``
      - k-induction, depth 6
      - pass
@@ -727,27 +1180,55 @@ up to 90 s.
    * - ``tce_out_walker``
      - k-induction, depth 3
      - pass
-     - 8 s
+     - 5 s
    * - ``tce_out_order``
      - k-induction, depth 3
      - pass
-     - 5 s
+     - 4 s
    * - ``tce_out_stream``
      - k-induction, depth 6
      - pass
-     - 7 s
-   * - ``tce_out_data``
-     - k-induction, depth 6
+     - 9 s
+   * - ``tce_out_round``
+     - k-induction (Bitwuzla), depth 2
      - pass
-     - 6 s
+     - 16 s
+   * - ``tce_out_data``
+     - k-induction (Bitwuzla), depth 2
+     - pass
+     - 8 s
    * - ``tce_seq``
      - k-induction, depth 3
      - pass
-     - 29 s
+     - 36 s
    * - ``tce_seq_bound``
      - k-induction, depth 2
      - pass
-     - 34 s
+     - 39 s
+   * - ``tce_refill_exp``
+     - k-induction, depth 2
+     - pass
+     - under 1 s
+   * - ``tce_xform_exp``
+     - k-induction, depth 3
+     - pass
+     - 1 s
+   * - ``tce_tapdet_decision``
+     - abc pdr
+     - pass
+     - 3 s
+   * - ``tce_tapdet_antenna``
+     - abc pdr
+     - pass
+     - 3 s
+   * - ``tce_tapdet_noise``
+     - k-induction, depth 36
+     - pass
+     - 68 s alone, 88 s in ``make formal``
+   * - ``tce_xform_bmc``
+     - bounded, ``abc bmc3``, 64 cycles (not a proof)
+     - no counterexample within 64 cycles
+     - 43 s
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -755,7 +1236,11 @@ Properties in simulation
 The same properties run as concurrent SVA in ``dv/tb/tce_tb_sva.sv``, bound
 into ``tce_top`` in every top-level case of every build, and each failure
 counts in the closing line. They watch the ports and the bank signals inside
-``tce_top``, and they use the same bounds as the proofs.
+``tce_top``, and they use the same bounds as the proofs. The conversion and
+exponent properties are bound into the units that form them
+(``dv/tb/tce_tb_out_convert.sv``, ``dv/tb/tce_tb_xform_exp.sv``,
+``dv/tb/tce_tb_refill_exp.sv`` and ``dv/tb/tce_tb_ingest_max.sv``), and a
+failure stops the case.
 
 .. list-table::
    :header-rows: 1
@@ -773,6 +1258,10 @@ counts in the closing line. They watch the ports and the bank signals inside
        packets are queued and never aborted, and a bank is INGEST exactly
        while its packet is open
      - always
+   * - ``a_ingest_queue_order``
+     - the bank of the last claim is never queued while the other bank is
+       INGEST
+     - with two banks
    * - ``a_ingest_bound``
      - a claimed bank leaves INGEST within (Nsym * N / 2 - 1) * L + 7 cycles
      - while ``IDLE_LIMIT`` is not zero (L = ``IDLE_LIMIT``), or while the
@@ -791,6 +1280,22 @@ counts in the closing line. They watch the ports and the bank signals inside
        7 + 4 * P cycles of the drain start
      - while the sink has had TREADY high at least once in every 4 cycles
        since the drain start
+   * - ``a_out_convert``, ``a_out_sat_count``
+     - each data beat at the round stage is the output conversion, with the
+       reference of the proofs, of the samples the tone select took from the
+       estimate memory, and the packet's saturated-sample count at the TLAST
+       handshake is the number of those samples whose I or Q saturates
+     - always
+   * - ``a_xform_exp_formula``
+     - every transform block leaves at e_in + h + sh - 4, less n for the
+       inverse, with sh from -15 to 6
+     - always
+   * - ``a_feed_iteration``
+     - e_F and e_X are at most 13 i - 15 in iteration i
+     - always
+   * - ``a_antenna_max``
+     - A(r) of every bank record is at most 2048
+     - always
 
 ``a_ingest_close`` needs no arming of its own, because the testbench's view
 ends a packet only at an event (a beat or the idle limit). With
@@ -806,3 +1311,6 @@ A run of ``basic_4x4_n64`` and ``abort_truncated_idle`` with the ingest bound
 set to 6 and the first-beat bound set to 7 fired ``a_ingest_close``,
 ``a_ingest_queue`` and ``a_out_first_beat`` in both, so both bounds are
 reached in simulation.
+
+A run of ``basic_4x4_n64`` with the rounding offset taken out of the
+reference conversion fired ``a_out_convert``, so that check is live.

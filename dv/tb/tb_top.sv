@@ -48,6 +48,9 @@ module tb_top;
   clocking cb @(posedge clk);
     input cycle;
     input irq;
+    input m_tvalid;
+    input m_tlast;
+    input m_tready;
   endclocking
   /* verilator lint_on UNDRIVEN */
 
@@ -160,6 +163,8 @@ module tb_top;
 
   tce_tb_sink u_sink (
       .i_clk   (clk),
+      .i_tvalid(m_tvalid),
+      .i_tlast (m_tlast),
       .o_tready(m_tready)
   );
 
@@ -228,6 +233,16 @@ module tb_top;
       finish_run();
     end
   end
+
+  // An APB write that the script ties to the next input beat, and a held
+  // output TLAST beat that the next input beat releases
+  bit sync_write = 1'b0;
+  logic [APB_ADDR_W-1:0] sync_addr;
+  logic [APB_DATA_W-1:0] sync_data;
+  logic [3:0] sync_strb;
+  int sync_error;
+  int sync_offset;
+  bit sync_release = 1'b0;
 
   // Script commands
   task automatic do_reset(input int cycles);
@@ -360,6 +375,142 @@ module tb_top;
           ));
   endtask
 
+  // Holds back the TLAST beat of the output packet now leaving, until the next
+  // BEAT command hands it over at the edge that accepts that beat.
+  task automatic do_synclast(input string line);
+    longint unsigned max_cycles;
+    longint unsigned start;
+    if (field_count(line) != 2 || $sscanf(line, "%*s %d", max_cycles) != 1) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    u_sink.hold_last = 1'b1;
+    start = cb.cycle;
+    do begin
+      @(cb);
+      if (cb.cycle - start >= max_cycles) begin
+        check(1'b0, $sformatf("cycle %0d: %s found no TLAST beat", cb.cycle, line));
+        u_sink.hold_last = 1'b0;
+        return;
+      end
+    end while (!(cb.m_tvalid && cb.m_tlast));
+    sync_release = 1'b1;
+  endtask
+
+  // The next BEAT's handshake comes OFFSET edges after the edge that
+  // completes this write.
+  task automatic do_apbwsync(input string line);
+    if (field_count(
+            line
+        ) != 6 || $sscanf(
+            line, "%*s %h %h %h %d %d", sync_addr, sync_data, sync_strb, sync_error, sync_offset
+        ) != 5 || sync_offset < -8 || sync_offset > 8) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    sync_write = 1'b1;
+  endtask
+
+  task automatic check_released();
+    check(cb.m_tvalid && cb.m_tready && cb.m_tlast, $sformatf(
+          "cycle %0d: the held TLAST beat did not leave with the released beat", cb.cycle));
+  endtask
+
+  // A beat with the pending synchronized write, a held TLAST beat, or both, at
+  // the edges the script asks for. The APB access takes two edges from its
+  // setup and the beat one from its valid, so each side waits for its own
+  // start. The side that finishes first releases its bus, so that neither the
+  // beat nor the write is taken twice while the other side waits.
+  task automatic send_beat(input logic [S_TUSER_W-1:0] tuser, input logic tlast,
+                           input logic [S_TDATA_W-1:0] tdata);
+    int write_wait;
+    int beat_wait;
+    longint write_edge;
+    longint beat_edge;
+    logic error;
+    bit release_last;
+    release_last = sync_release;
+    sync_release = 1'b0;
+    if (!sync_write) begin
+      if (release_last) u_sink.hold_last = 1'b0;
+      u_source.send(tuser, tlast, tdata);
+      if (release_last) check_released();
+      return;
+    end
+    sync_write = 1'b0;
+    write_wait = sync_offset < -1 ? -sync_offset - 1 : 0;
+    beat_wait  = sync_offset > -1 ? sync_offset + 1 : 0;
+    fork
+      begin
+        if (write_wait > 0) begin
+          u_apb.release_bus();
+          repeat (write_wait) @(cb);
+        end
+        u_apb.write(sync_addr, sync_data, sync_strb, error);
+        write_edge = longint'(cb.cycle);
+        check(int'(error) == sync_error, $sformatf(
+              "cycle %0d: synchronized write %h %h gave PSLVERR %0d",
+              cb.cycle,
+              sync_addr,
+              sync_data,
+              error
+              ));
+        if (sync_offset > 0) u_apb.release_bus();
+      end
+      begin
+        if (beat_wait > 0) begin
+          u_source.release_bus();
+          repeat (beat_wait) @(cb);
+        end
+        if (release_last) u_sink.hold_last = 1'b0;
+        u_source.send(tuser, tlast, tdata);
+        beat_edge = longint'(cb.cycle);
+        if (release_last) check_released();
+        if (sync_offset < 0) u_source.release_bus();
+      end
+    join
+    check(beat_edge - write_edge == longint'(sync_offset), $sformatf(
+          "cycle %0d: synchronized beat came %0d edges after its write, not %0d",
+          cb.cycle,
+          beat_edge - write_edge,
+          sync_offset
+          ));
+  endtask
+
+  // An APB write with a reset that starts in its setup phase, so that the
+  // access waits for PREADY through the reset, or in its access phase, so
+  // that the reset meets the edge that completes it. In the second case the
+  // bus stays in its access phase through the reset, and the next command
+  // ends that phase before PREADY can rise again. Releasing the bus here as
+  // well would put two nonblocking writes from different tasks into one
+  // time step, whose order Verilator does not keep.
+  task automatic do_apbwreset(input string line);
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] data;
+    logic [3:0] strb;
+    int expected_error;
+    int cycles;
+    string phase;
+    logic error;
+    if (field_count(
+            line
+        ) != 7 || $sscanf(
+            line, "%*s %h %h %h %d %s %d", addr, data, strb, expected_error, phase, cycles
+        ) != 6 || (phase != "setup" && phase != "access") || cycles < 1) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    fork
+      u_apb.write(addr, data, strb, error);
+      begin
+        if (phase == "access") @(cb);
+        do_reset(cycles);
+      end
+    join
+    check(int'(error) == expected_error, $sformatf(
+          "cycle %0d: %s gave PSLVERR %0d", cb.cycle, line, error));
+  endtask
+
   task automatic do_irq(input string line);
     int value;
     if (field_count(line) != 2 || $sscanf(line, "%*s %d", value) != 1) begin
@@ -412,7 +563,9 @@ module tb_top;
 
       // Idle the buses that this command does not use
       if (command != "BEAT") u_source.release_bus();
-      if (command != "APBW" && command != "APBR" && command != "POLL") u_apb.release_bus();
+      if (command != "APBW" && command != "APBR" && command != "POLL" && command != "APBWRESET" &&
+          !(command == "BEAT" && sync_write))
+        u_apb.release_bus();
 
       case (command)
         "RESET": begin
@@ -434,7 +587,7 @@ module tb_top;
           end else begin
             void'($sscanf(tuser_text, "%h", tuser));
             void'($sscanf(tdata_text, "%h", tdata));
-            u_source.send(tuser, tlast_text == "1", tdata);
+            send_beat(tuser, tlast_text == "1", tdata);
           end
         end
         "IDLE": begin
@@ -458,6 +611,9 @@ module tb_top;
         end
         "LATCHECK": do_latcheck(line);
         "IRQ": do_irq(line);
+        "SYNCLAST": do_synclast(line);
+        "APBWRESET": do_apbwreset(line);
+        "APBWSYNC": do_apbwsync(line);
         "END": begin
           if (field_count(line) != 1)
             check(1'b0, $sformatf("line %0d: cannot parse '%s'", line_number, line));
@@ -468,6 +624,8 @@ module tb_top;
     end
     $fclose(fd);
 
+    if (sync_write || sync_release)
+      check(1'b0, $sformatf("%s ends before its synchronized beat", path));
     if (!ended) begin
       check(1'b0, $sformatf("%s has no END", path));
       return;

@@ -27,6 +27,11 @@ for _i, _name in enumerate(block_model.COUNTER_NAMES):
 PACKET_COUNTERS = range(0x060, 0x078, 4)
 IDLE_GUARD = 4
 SETTLE_CYCLES = 4
+CTRL = 0x008
+IRQ_STATUS = 0x030
+CLEAR_COUNTERS = 2
+STRAY_COUNTER = block_model.COUNTER_NAMES.index("STRAY")
+CAUSE_NAMES = block_model.COUNTER_NAMES[:block_model.CAUSE_NO_BANK]
 
 
 class CaseError(Exception):
@@ -52,6 +57,7 @@ class Generator:
         self.received = 0
         self.sink = 100
         self.output_cut = False
+        self.last_causes = 0
 
     # Script lines
 
@@ -74,7 +80,7 @@ class Generator:
             raise CaseError("write %03x: case expects PSLVERR %d, model gives %d" % (addr, expect_err, err))
         self.emit("APBW %03x %08x %x %d" % (addr, data & 0xFFFFFFFF, strb, err))
 
-    def apb_read(self, addr):
+    def apb_read(self, addr, check_mask=0xFFFFFFFF):
         addr &= 0xFFC
         self.settle()
         if addr == 0x00C:
@@ -84,7 +90,7 @@ class Generator:
             self.emit("APBR 00c %08x ffffffff 0" % status)
             return
         data, err = self.block.read(addr)
-        mask = 0 if err else 0xFFFFFFFF
+        mask = 0 if err else check_mask
         uncertain = self.pending and self.sink > 0
         if addr in PACKET_COUNTERS and uncertain:
             raise CaseError("packet counter read while packets may still leave")
@@ -102,11 +108,108 @@ class Generator:
     def beat(self, tuser, tlast, tdata):
         event = self.block.beat(tuser, tlast, tdata)
         self.emit("BEAT %05x %d %048x" % (tuser, tlast, tdata))
+        self.last_causes = sum(1 for word in event.split() if word in CAUSE_NAMES)
         return event
 
-    def idle(self, cycles):
+    # Synchronized writes
+
+    def sync_prepare(self, sync):
+        """Reads a write tied to the next beat, and acts the part that goes first.
+
+        The write completes `offset` edges before the beat. Any effect but a
+        counter or status clear is taken before the beat when the write
+        completes on the beat's edge or earlier, and after it otherwise.
+        """
+        addr, data = number(sync["addr"]), number(sync["data"])
+        strb, offset = number(sync.get("strb", 15)), int(sync["offset"])
+        write = dict(addr=addr, data=data, strb=strb, offset=offset, err=0, plain=data,
+                     clear=False, w1c=0)
+        acts = data & block_model.strobe_mask(strb)
+        if addr == CTRL:
+            write["plain"] = data & ~CLEAR_COUNTERS
+            write["clear"] = bool(acts & CLEAR_COUNTERS)
+        elif addr == IRQ_STATUS:
+            write["plain"] = None
+            write["w1c"] = acts & 0x1F
+        if write["plain"] is not None and offset >= 0:
+            write["err"] = self.block.write(addr, write["plain"], strb)
+        return write
+
+    def release_events(self):
+        """Lets the oldest packet leave on the coming beat's edge.
+
+        Returns the registers before it left and its marks, as events of the
+        beat's own edge, for a synchronized write on that beat.
+        """
+        block = self.block
+        counters, status = list(block.counters), block.irq_status
+        block.irq_status = 0
+        block.drain(1)
+        marks = block.irq_status
+        block.irq_status = status | marks
+        counter_events = {index: [(0, count - counters[index])]
+                          for index, count in enumerate(block.counters) if count != counters[index]}
+        status_events = {1 << b: [0] for b in range(5) if marks & 1 << b}
+        return counters, status, counter_events, status_events
+
+    def sync_beat(self, write, tuser, tlast, tdata, earlier=None):
+        """The beat of a synchronized write, with the clears placed by edge.
+
+        A stray beat's marks are recorded one edge after the beat, and its
+        causes from that edge on, one per edge. An output packet released on
+        the beat's edge (`earlier`) leaves its marks on that edge. A clear on
+        the edge of an event leaves a counter at zero and a status bit set.
+        """
+        block = self.block
+        if self.lines and self.lines[-1].startswith("BEAT") and self.last_causes > 1:
+            raise CaseError("synchronized write right after a beat with two causes")
+        if earlier:
+            counters, status, counter_events, status_events = earlier
+        else:
+            counters, status, counter_events, status_events = \
+                list(block.counters), block.irq_status, {}, {}
+        position = len(self.lines)
+        event = self.beat(tuser, tlast, tdata)
+        if write["plain"] is not None and write["offset"] < 0:
+            write["err"] = block.write(write["addr"], write["plain"], write["strb"])
+
+        # events as (edge, amount), with edges counted from the beat's edge
+        causes = [word for word in event.split() if word in CAUSE_NAMES]
+        for order, name in enumerate(causes):
+            cause = CAUSE_NAMES.index(name) + 1
+            counter_events.setdefault(cause - 1, []).append((1 + order, 1))
+            bit = block_model.IRQ_DROP if cause == block_model.CAUSE_NO_BANK else block_model.IRQ_ABORT
+            status_events.setdefault(bit, []).append(1 + order)
+        if event.endswith("stray"):
+            counter_events.setdefault(STRAY_COUNTER, []).append((1, 1))
+            status_events.setdefault(block_model.IRQ_STRAY, []).append(1)
+        for index, count in enumerate(block.counters):
+            if count - counters[index] != sum(amount for _, amount in counter_events.get(index, [])):
+                raise CaseError("synchronized beat moved counter %d in a way the edges do not cover"
+                                % index)
+
+        clear_edge = -write["offset"]
+        if write["clear"]:
+            block.counters = [sum(amount for edge, amount in counter_events.get(index, [])
+                                  if edge > clear_edge)
+                              for index in range(len(block.counters))]
+        if write["w1c"]:
+            value = 0
+            for bit in (1 << b for b in range(5)):
+                edges = status_events.get(bit, [])
+                kept = status & bit and not write["w1c"] & bit
+                marked = edges and (not write["w1c"] & bit or max(edges) >= clear_edge)
+                value |= bit if kept or marked else 0
+            block.irq_status = value
+
+        self.lines.insert(position, "APBWSYNC %03x %08x %x %d %d" % (
+            write["addr"], write["data"] & 0xFFFFFFFF, write["strb"], write["err"],
+            write["offset"]))
+        return event
+
+    def idle(self, cycles, exact=False):
         margin = self.block.idle_margin()
-        if margin is not None and abs(cycles - margin) < IDLE_GUARD:
+        if margin is not None and not exact and abs(cycles - margin) < IDLE_GUARD:
             raise CaseError("idle gap of %d cycles too close to IDLE_LIMIT" % cycles)
         self.block.idle_cycles(cycles)
         self.emit("IDLE %d" % cycles)
@@ -154,15 +257,31 @@ class Generator:
         for entry in self.pending:
             entry["required"] = False
         self.pending = []
-        self.block.reset()
-        self.emit("RESET %d" % step.get("cycles", 4))
+        write = step.get("write")
+        if not write:
+            self.block.reset()
+            self.emit("RESET %d" % step.get("cycles", 4))
+            return
+
+        # A write whose setup phase meets the reset completes after it and
+        # acts. One whose access phase ends on the first reset edge is lost.
+        addr, data = number(write["addr"]), number(write["data"])
+        strb, phase = number(write.get("strb", 15)), write["phase"]
+        if phase == "setup":
+            self.block.reset()
+            err = self.block.write(addr, data, strb)
+        else:
+            err = self.block.write(addr, data, strb)
+            self.block.reset()
+        self.emit("APBWRESET %03x %08x %x %d %s %d" % (addr, data & 0xFFFFFFFF, strb, err, phase,
+                                                      step.get("cycles", 4)))
 
     def op_write(self, step):
         self.apb_write(number(step["addr"]), number(step["data"]), number(step.get("strb", 15)),
                        step.get("err"))
 
     def op_read(self, step):
-        self.apb_read(number(step["addr"]))
+        self.apb_read(number(step["addr"]), number(step.get("mask", 0xFFFFFFFF)))
 
     def op_read_all(self, step):
         for addr in sorted(set(REGISTER_NAMES.values()) - {0x00C}):
@@ -202,6 +321,12 @@ class Generator:
             value |= 4 << (3 * bank)
         self.emit("POLL 00c %08x %08x %d" % (value, value, step.get("max_cycles", 100000)))
 
+    def op_poll(self, step):
+        self.settle()
+        self.emit("POLL %03x %08x %08x %d" % (number(step.get("addr", "STATUS")),
+                                             number(step["value"]), number(step["mask"]),
+                                             step.get("max_cycles", 100000)))
+
     def op_poll_free(self, step):
         if self.block.status_known() is None:
             raise CaseError("poll for free banks while the model holds a bank")
@@ -210,10 +335,23 @@ class Generator:
     def op_comment(self, step):
         self.comment(step["text"])
 
+    def op_gap_claims(self, step):
+        """Single-beat packets that claim a bank and abort with TONE_GAP on TLAST."""
+        for _ in range(step["count"]):
+            event = self.beat(1 | 2 << 1, 1, 0)
+            if not event.endswith("TONE_GAP"):
+                raise CaseError("gap claim gave '%s'" % event)
+
     def op_stray(self, step):
-        for _ in range(step.get("count", 1)):
+        sync = step.get("write_with")
+        for index in range(step.get("count", 1)):
             tdata = int(self.rng.integers(0, 1 << 62)) << 64 | int(self.rng.integers(0, 1 << 62))
-            self.beat(int(self.rng.integers(0, 1 << 17)) << 1, int(step.get("tlast", 0)), tdata)
+            tuser = int(self.rng.integers(0, 1 << 17)) << 1
+            if index > 0 or not sync:
+                self.beat(tuser, int(step.get("tlast", 0)), tdata)
+                continue
+
+            self.sync_beat(self.sync_prepare(sync), tuser, int(step.get("tlast", 0)), tdata)
 
     def op_config(self, step):
         writes = self.config_writes(step)
@@ -296,10 +434,35 @@ class Generator:
                         spec.get("antennas")) for spec in step.get("interferers", [])]
         yi, yq, erase, _ = stim.receive(self.rng, cfg, response, step.get("snr_db", 25.0),
                                         step.get("backoff", 8.0), interferers, erase)
+        low, high = step.get("rail_values", [stim.RAIL_LOW, stim.RAIL_HIGH])
+        for antenna in step.get("rail_antennas", []):
+            stim.rail_antenna(self.rng, yi, yq, antenna, low, high)
         return yi, yq, erase
 
     def op_packet(self, step):
         block = self.block
+
+        # the start of packet meets the TLAST handshake of the oldest packet out
+        earlier = None
+        if step.get("at_release"):
+            if not self.pending or self.sink != 100:
+                raise CaseError("at_release needs a packet to leave and a sink that is always ready")
+            self.emit("SYNCLAST %d" % step.get("max_cycles", 200000))
+            self.received += 1
+            if step.get("write_with_sop"):
+                earlier = self.release_events()
+            else:
+                block.drain(1)
+            del self.pending[:1]
+
+        # an APB write that completes `offset` edges before the start of packet
+        sync = step.get("write_with_sop")
+        write = None
+        if sync:
+            write = self.sync_prepare(sync)
+            if block.in_packet is not None:
+                self._apb_inside_packet()
+
         cfg = block_model.config_from_registers(block.active)
         if step.get("size_from_shadow"):
             cfg = block_model.config_from_registers(block.shadow)
@@ -318,7 +481,8 @@ class Generator:
             where = abort.get("at", "first")
             position = {"first": 0, "middle": len(beat_list) // 2, "last": len(beat_list) - 1,
                         "before_last": len(beat_list) - 2}.get(where, where)
-            beat_list, position = stim.tamper(beat_list, abort["cause"], int(position))
+            beat_list, position = stim.tamper(beat_list, abort["cause"], int(position),
+                                              int(abort.get("step", 2)))
             tail = abort.get("tail", "rest")
             if tail == "none":
                 beat_list = beat_list[:position + 1]
@@ -327,7 +491,8 @@ class Generator:
         if "cut" in step:
             beat_list = beat_list[:step["cut"]]
 
-        gaps = {gap["after"]: gap["cycles"] for gap in step.get("gaps", [])}
+        gaps = {gap["after"]: (gap["cycles"], gap.get("exact", False))
+                for gap in step.get("gaps", [])}
         during = {item["after"]: item["steps"] for item in step.get("during", [])}
         latency = step.get("latency")
         label = step.get("label", "")
@@ -335,9 +500,14 @@ class Generator:
         for index, beat in enumerate(beat_list):
             if latency and index == len(beat_list) - 1:
                 self.emit("LATSTART")
-            self.beat(*beat)
+            if index == 0 and write:
+                self.sync_beat(write, *beat, earlier=earlier)
+                if write["offset"] < 0 and block.in_packet is not None:
+                    self._apb_inside_packet()
+            else:
+                self.beat(*beat)
             if index in gaps:
-                self.idle(gaps[index])
+                self.idle(*gaps[index])
             if index in during:
                 self.run(during[index])
         if latency:

@@ -62,25 +62,55 @@ through [sw/tce_regs.h](sw/tce_regs.h).
 make ci
 ```
 
-This runs `lint`, `elab`, `formal`, the mutants of the units listed in the
-Makefile, `coverage` and `test`, and ends with the test total
-`N passed, N failed`. `.ci/run` installs what
-is missing and calls exactly this command. Other targets:
+This runs the formal proofs, `lint` and `elab` side by side, then the mutants
+of the units listed in the Makefile, `test` and `coverage-report`. The test
+total `N passed, N failed` is followed by the coverage figures of the same
+runs. `.ci/run` installs what is missing and calls exactly this command.
+Other targets:
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the default, `EXCISION_EN=0` and `NUM_BANKS=1` builds |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | model self-test, `tb_xform`, `tb_tapdet` and every case of `dv/tests/cases` on its builds |
+| `make test` | model self-test, `tb_xform`, `tb_tapdet` and every case of `dv/tests/cases` on its builds, built with coverage |
 | `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate) |
 | `make accept` | acceptance runs on the RTL (long, outside CI) |
 | `make synth` | ASAP7 synthesis and timing at 320 MHz (`UNIT=tce_xform` for the engine alone) |
 | `make pnr` | the OpenROAD flow to routing for one run of the layout plan (`UNIT=...`), then `syn/report.py` |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
-| `make formal` | SymbiYosys proofs of the bank state machine, ingest progress and bank pulses, and output order, transport and drain progress |
-| `make coverage` | line and branch coverage of every test, 90% target, exclusions in `dv/coverage_waivers.txt` |
+| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress, the tapdet contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the engine contract |
+| `make coverage` | `make test`, then `make coverage-report` |
+| `make coverage-report` | line and branch coverage of the last `make test`, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
+
+### CI time
+
+CI aims at half an hour and must end well within 120 minutes on two cores.
+These wall times were taken from one run of `.ci/run` at `JOBS=2` with an
+empty build folder and ccache, on an 8-core machine that was running two
+layout runs and other jobs at the same time (load average about 15).
+
+| Step | Wall time | Make target |
+| --- | --- | --- |
+| Formal proofs, lint and elaboration, two at a time (before the tapdet and engine contract runs were added, which take about 2 min more one at a time) | 2 min 49 s | `make ci` (first step) |
+| Catching tests of the mutant table on the unchanged tree | 1 min 43 s | `make mutants` |
+| 30 mutant rows, two at a time, with the eqy proof of M23 | 6 min 45 s | `make mutants` |
+| Every test, built with coverage | 4 min 5 s | `make test` |
+| Coverage figures of that run | 3 s | `make coverage-report` |
+| Whole run | 15 min 26 s | `.ci/run` |
+
+Nearly all of it is spent in Verilator builds, because the longest test run
+takes about 6 s. The testbenches are compiled at `-O1`, which is much faster
+than Verilator's default `-Os` on this model, and the longest case runs no
+slower. A mutant's copy is built with Verilator's output cut into pieces of
+about 5,000 statements, each compiled on its own (`--output-groups 0
+--output-split 5000`), so ccache compiles again only the two or three pieces
+that the changed line reaches. Most rows then build in 8 to 25 s. A fault in
+a function or constant that Verilator spreads through the whole model (M01,
+M16, M29) still takes a full build of 90 to 100 s, and the eqy proof of M23
+takes about 75 s. The rows run two at a time with one job each, since
+verilation and linking use one core.
 
 ### Netlist checks
 
@@ -128,11 +158,12 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), see known issues | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership, ingest progress, output order, samples, transport and drain progress, sequencer progress | proved, unbounded | all 11 proofs pass in 3 min 23 s | `make formal` |
+| Formal proofs: bank ownership and progress with the unit figures, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, tapdet contracts (decision latency, noise order and gap, antenna step, every size), block exponents, register counters and status bits | proved, unbounded | all 20 proofs and the bounded run pass in 3 min 30 s at `JOBS=2` | `make formal` |
+| Engine contract of the sequencer proof (whole blocks in order, latency 2 N/8 + 32), N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement | `make synth` |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed | `make netlist` (reset check) |
-| Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.0% of branches, 57 of 57 cover points | `make coverage` |
+| Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.2% of branches, 65 of 65 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants`, `make equiv` |
 
 The latency is counted from the input TLAST handshake to the first cycle in
@@ -287,8 +318,9 @@ feature or check not yet built.
   one refinement fewer, and a weak interferer tone found only in the last
   iteration leaves that link unrefined. Several excision rules were tried in
   the model and none meets the figure (review table, M1). A received-power
-  test before the first iteration meets it at every point in the model but
-  is a change of the architecture and is not built. The missed points, in dB
+  test before the first iteration meets it at every point of a 4x4 model
+  study, but it changes the architecture, and its review found faults that
+  must be fixed first (review table, D1 to D7), so it is not built. The missed points, in dB
   above the figure without the interferer:
 
   | N | SNR | 1 tone | 2 tones | 3 tones | 4 tones |
@@ -312,21 +344,39 @@ feature or check not yet built.
   `make netlist` stays out of CI because synthesis alone takes most of CI's
   two hours. Icarus does not parse the package's struct-constant syntax, so
   it reads only the netlist.
-- The bank proof keeps abstract stage bounds of 8 cycles. The unit proofs
-  give the real figures (ingest within 7 cycles of the end of its packet,
-  PROCESS within 8,990 cycles at 2x2 with two iterations, the drain within 7
-  + 4 P cycles), and the chain between them is argued, not one proof.
+- The bank chain proof carries the unit figures (ingest within 7 cycles of
+  the end of its packet, start within 4, PROCESS within 8,990 cycles, the
+  figure of the sequencer proof's largest configuration: N = 64, 2x2, two
+  iterations) with two banks. For larger configurations and the
+  `NUM_BANKS = 1` build the chain from the unit bounds to the bank bound is
+  argued, not proved.
 - The sequencer proof covers N = 64, 1x1 and 2x2, one or two iterations and
   two banks. The output proofs run at N = 64 and two banks. Larger N, more
   links, three or four iterations and the `NUM_BANKS = 1` build are covered
   by simulation alone, including the same properties as concurrent SVA.
-- The formal proofs of `tce_out` check that each data beat carries the
-  samples of its own tone, beat and links, with every exponent and the
-  output scale at zero. The shift, rounding and saturation are checked
-  against the model by the scoreboard only.
-- The refill contract bounds (feed gap and excision gap) come from queue
-  depths and the largest waits seen in simulation, not from a proof of refill.
-- The block exponent ranges are worst-case bounds from the number formats,
-  checked by assertions in simulation, not by a formal proof.
-- `make mutants` takes about 30 minutes at two jobs on a loaded machine, most
-  of CI's half-hour aim.
+- Of the unit contracts that the sequencer proof assumes, only the tapdet
+  ones are proved. The refill contract bounds (acceptance, feed
+  gap and excision gap) come from queue depths and the largest waits seen in
+  simulation, and no proof of refill was attempted. The engine contract has
+  a bounded run of 64 cycles from reset only, because `abc pdr` did not
+  decide it in 400 s and the lemmas an induction needs are not written.
+- The tapdet noise proof assumes that at most 9 inverse blocks wait for their
+  noise result, because the divider takes 10 cycles a request and its queue
+  holds 8. The sequencer allows two pending noise results per link and does
+  not bound the total. The rule is expected to hold because a link's next
+  inverse block follows its forward block through the same engine, but that
+  was not checked against the sequencer. Only the queue assertions in
+  simulation cover it.
+- The block exponent proofs cover the units that form each exponent (e_LS,
+  e_F and e_X in refill, the engine's output exponent, A(r) in ingest). The
+  exponents that the sequencer and refill only carry between units are
+  checked by assertions in simulation only.
+- The 32-bit counters reach 2^32 - 1 only in the `tce_csr_counters` proof.
+  No simulation gets there, because it takes 2^32 events at the ports and
+  the testbench has no way to preload a counter.
+- The interface specification gives the edge at which an `IDLE_LIMIT`
+  abort is recorded, at which a claim shows in `SEQ` and `STATUS`, and at
+  which a bank moves to DRAIN, but no case reads or clears on those exact
+  edges. The cases check these events only once they have settled. The
+  edges of stray beats, of the causes of a beat and of an output TLAST
+  handshake are checked on every edge by `clear_meets_event`.
