@@ -282,7 +282,8 @@ What `make pnr` does not cover:
 
 - The lanes that the wrappers tie off: lanes 0 to 6 of the engine's
   delay-feedback and twiddle stages, antennas 1 to 3 of the tone input's
-  beat path and tap lanes 0 to 5 of the tap detector. Each is a copy of a
+  beat path, tap lanes 0 to 5 of the tap detector, and lanes 0 to 6 of the
+  feeder's own refill feed and engine input register. Each is a copy of a
   lane that is laid out.
 - The own logic of `tce_xform` (input stage, tag queue, size register and
   the stage bypass for smaller N). The engine is too large to lay out whole.
@@ -293,7 +294,9 @@ What `make pnr` does not cover:
   unit is timed alone against the port delays of `syn/constraint.sdc`, so a
   path that leaves one unit and enters another is not timed end to end.
   The unit checks cover such a path only where one of its ends is a
-  register that drives or samples the port directly. The whole-block
+  register that drives or samples the port directly, which is not so for
+  the combinational path of `tce_ingest` from its active configuration to
+  its cause output (through `tce_ingest_cover`). The whole-block
   synthesis (`make synth`) times every such path for setup without wires,
   and none has hold timing.
 - The whole block as one floorplan, with its macro placement, power grid and
