@@ -259,11 +259,11 @@ These runs have not finished and have no figures yet:
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_layout_rotate` | 20,699 | synthesis |
+| `tce_layout_rotate` | 20,699 | detailed routing |
 | `tce_seq` | 25,476 | not started |
 | `tce_mem` | 25,782 | not started |
 | `tce_ingest_ls` | 28,667 | not started |
-| `tce_xform_reorder` | 13,217 | synthesis |
+| `tce_xform_reorder` | 13,217 | detailed routing |
 | `tce_layout_sdf` | 14,695 | not started |
 | `tce_refill_front` | 14,892 | not started |
 | `tce_refill_jobs` | 1,059 | not started |
