@@ -261,11 +261,12 @@ a missing report or section, on negative setup or hold slack at either
 corner, on a router DRC violation and on an unrouted net.
 
 These are the routed runs, each row as `syn/report.py` prints it after
-`make pnr UNIT=...`. Peak memory and wall time are summed over the flow's
-steps, on a machine shared with other jobs.
+`make pnr UNIT=...`. Peak memory is that of the flow's largest step and wall
+time is the sum of its steps, on a machine shared with other jobs.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tce_out` | 19,654 | 2,703 | 33.6% | 1041.0 / 0.0 | 38.7 / 0.0 | 0 | 0 | 7.9 GB | 152 min |
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1394.1 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.6 GB | 76 min |
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 
@@ -273,12 +274,11 @@ These runs have not finished and have no figures yet:
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_out` | 19,654 | detailed routing |
-| `tce_layout_rotate` | 20,699 | not started |
+| `tce_layout_rotate` | 20,699 | detailed routing |
 | `tce_seq` | 25,476 | not started |
 | `tce_mem` | 25,782 | not started |
 | `tce_ingest_ls` | 28,667 | not started |
-| `tce_xform_reorder` | 13,217 | synthesis |
+| `tce_xform_reorder` | 13,217 | detailed routing |
 | `tce_layout_sdf` | 14,695 | not started |
 | `tce_refill_front` | 14,892 | not started |
 | `tce_refill_jobs` | 1,059 | not started |
@@ -297,7 +297,8 @@ What `make pnr` does not cover:
 
 - The lanes that the wrappers tie off: lanes 0 to 6 of the engine's
   delay-feedback and twiddle stages, antennas 1 to 3 of the tone input's
-  beat path and tap lanes 0 to 5 of the tap detector. Each is a copy of a
+  beat path, tap lanes 0 to 5 of the tap detector, and lanes 0 to 6 of the
+  feeder's own refill feed and engine input register. Each is a copy of a
   lane that is laid out.
 - The own logic of `tce_xform` (input stage, tag queue, size register and
   the stage bypass for smaller N). The engine is too large to lay out whole.
@@ -308,7 +309,9 @@ What `make pnr` does not cover:
   unit is timed alone against the port delays of `syn/constraint.sdc`, so a
   path that leaves one unit and enters another is not timed end to end.
   The unit checks cover such a path only where one of its ends is a
-  register that drives or samples the port directly. The whole-block
+  register that drives or samples the port directly, which is not so for
+  the combinational path of `tce_ingest` from its active configuration to
+  its cause output (through `tce_ingest_cover`). The whole-block
   synthesis (`make synth`) times every such path for setup without wires,
   and none has hold timing.
 - The whole block as one floorplan, with its macro placement, power grid and
@@ -319,7 +322,7 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 2 of its 21 runs. The others are listed in
+- Layout (`make pnr`) has routed 3 of its 21 runs. The others are listed in
   the Layout section, and the release needs every one of them routed with
   no negative slack, no DRC violation and no unrouted net.
 - Layout does not cover the own logic of `tce_xform` (input stage, tag
