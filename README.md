@@ -87,9 +87,12 @@ Other targets:
 ### CI time
 
 CI aims at half an hour and must end well within 120 minutes on two cores.
-These wall times were taken from one run of `.ci/run` at `JOBS=2` with an
-empty build folder and ccache, on an 8-core machine that was running two
-layout runs and other jobs at the same time (load average about 15).
+The last full run of `.ci/run`, with an empty HOME and build folder, 21
+formal runs, 30 mutant rows and 154 test runs (154 passed, 0 failed), took
+16 min 46 s at `JOBS=2` on an 8-core machine that was running layout and
+other jobs at the same time. The step times below come from an earlier run
+of `.ci/run` under the same conditions (load average about 15), with 11
+proofs and 85 test runs.
 
 | Step | Wall time | Make target |
 | --- | --- | --- |
@@ -98,7 +101,7 @@ layout runs and other jobs at the same time (load average about 15).
 | 30 mutant rows, two at a time, with the eqy proof of M23 | 6 min 45 s | `make mutants` |
 | Every test, built with coverage | 4 min 5 s | `make test` |
 | Coverage figures of that run | 3 s | `make coverage-report` |
-| Whole run | 15 min 26 s | `.ci/run` |
+| Whole run | 15 min 26 s (16 min 46 s in the last run) | `.ci/run` |
 
 Nearly all of it is spent in Verilator builds, because the longest test run
 takes about 6 s. The testbenches are compiled at `-O1`, which is much faster
