@@ -274,11 +274,12 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
 
-These runs have not finished and have no figures yet. The stage given is the one a run had reached when the figures above were written.
+These runs have not finished and have no figures yet. The stage given is the
+one a run had reached when the figures above were written.
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_seq` | 25,476 | synthesis |
+| `tce_seq` | 25,476 | placement |
 | `tce_mem` | 25,782 | not started |
 | `tce_ingest_ls` | 28,667 | not started |
 | `tce_xform_reorder` | 13,217 | detailed routing |
