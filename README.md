@@ -273,6 +273,7 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1394.1 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.6 GB | 76 min |
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
+| `tce_xform_reorder` | 13,217 and 8 macros | 4,009 | 31.7% | 727.8 / 0.0 | 17.1 / 0.0 | 0 | 0 | 7.1 GB | 76 min |
 
 These runs have not finished and have no figures yet. The stage given is the
 one a run had reached when the figures above were written.
@@ -282,7 +283,6 @@ one a run had reached when the figures above were written.
 | `tce_seq` | 25,476 | placement |
 | `tce_mem` | 25,782 | not started |
 | `tce_ingest_ls` | 28,667 | not started |
-| `tce_xform_reorder` | 13,217 | detailed routing |
 | `tce_layout_sdf` | 14,695 | not started |
 | `tce_refill_front` | 14,892 | not started |
 | `tce_refill_jobs` | 1,059 | not started |
@@ -326,7 +326,7 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 4 of its 21 runs. The others are listed in
+- Layout (`make pnr`) has routed 5 of its 21 runs. The others are listed in
   the Layout section, and the release needs every one of them routed with
   no negative slack, no DRC violation and no unrouted net.
 - Layout does not cover the own logic of `tce_xform` (input stage, tag
