@@ -75,6 +75,26 @@ from there), with the clear winning on a counter and the event on a status
 bit when the two meet. Every bit of every read is then
 decided, so no case needs ``mask`` for such a write.
 
+Three more commands read on an exact edge. ``APBRSYNC`` is the read
+form of ``APBWSYNC``: its number counts the edges from the one at which the
+read's setup phase begins, which is the edge whose values it returns, to the
+handshake of the next ``BEAT``. The generator takes the value before the
+beat for a read that looks at the beat's edge or earlier, and the value
+after it from the edge that records the beat's events. ``TRACE`` reads
+``STATUS`` back to back until one bank reads DRAIN or FREE and keeps the
+bank's state by the edge each read saw, counted from the last input beat.
+Because an APB access takes two edges, one trace sees every other edge, so a
+case runs the same packet twice from reset, once with one idle cycle in
+front of the trace, and ``TRACECHECK`` then judges both traces together. A
+read that disagrees with an earlier trace on the same edge fails, and
+``TRACECHECK`` needs READY on exactly one edge r, with INGEST, QUEUED or
+PROCESS before it and DRAIN at r + 1 and after.
+This relies on the two runs taking the same number of cycles, which holds
+because the run length of a packet never depends on its data, and the
+check of agreement on shared edges would show it if it did not.
+
+A failing check names the line of ``script.txt`` that was running.
+
 A case that names several builds runs on each of them, so the generator
 models every listed build and stops with an error if their scripts or
 expected packets differ.
@@ -159,7 +179,8 @@ The other keys belong to the generator.
        ``abort`` (``cause``, ``at``, ``tail``, ``step``), ``cut``, ``gaps``
        (``after``, ``cycles``, ``exact``), ``during``, ``latency``,
        ``at_release``, ``write_with_sop`` (``addr``, ``data``, ``strb``,
-       ``offset``), ``excise_every_pass``, ``excise_last_pass``, ``label``
+       ``offset``), ``read_with_sop`` (``addr``, ``offset``, ``mask``),
+       ``excise_every_pass``, ``excise_last_pass``, ``label``
      - one packet with the active configuration. ``abort`` tampers with beat
        ``at`` (``first``, ``middle``, ``before_last``, ``last`` or a number)
        and keeps the ``rest``, ``none`` or a number of the beats after it.
@@ -177,7 +198,9 @@ The other keys belong to the generator.
        (2 unless given). ``at_release`` sends the start of packet on the
        edge of the oldest output packet's TLAST handshake, and
        ``write_with_sop`` completes a write ``offset`` edges before the
-       start of packet.
+       start of packet. ``read_with_sop`` begins a read's setup phase
+       ``offset`` edges before the start of packet. ``STATUS`` may be read
+       only in the fields of FREE and INGEST banks.
    * - ``random_packets``
      - ``count``, ``n_log``
      - configurations, tone maps and training drawn from the seed, one
@@ -187,6 +210,29 @@ The other keys belong to the generator.
        ``offset``)
      - beats without a start of packet. ``write_with`` completes a write
        ``offset`` edges before the first of them.
+   * - ``idle_abort``
+     - ``cut``, ``write`` (``addr``, ``data``, ``strb``, ``at``) or
+       ``read`` (``addr``, ``mask``, ``at``), ``label``
+     - the first ``cut`` beats of a packet, left to the ``IDLE_LIMIT``
+       abort. With the last beat at edge t the abort is recorded at R = t +
+       ``IDLE_LIMIT`` + 1, and the write completes, or the read begins its
+       setup phase, at R + ``at``. The write is a CLEAR_COUNTERS or a write
+       to ``IRQ_STATUS``. An access that would hold the last beat back for
+       ``IDLE_LIMIT`` cycles or more is refused.
+   * - ``drain_release``
+     - ``offset``, ``max_cycles``
+     - with the sink stopped and two packets waiting, starts the sink with
+       the oldest packet's TLAST beat held, polls until the bank behind it
+       is READY, then releases the TLAST handshake on the edge h of a stray
+       beat, with a read of ``STATUS`` that begins ``offset`` edges before h
+   * - ``status_trace``, ``status_trace_check``
+     - ``bank``, ``phase``, ``max_cycles``
+     - ``TRACE`` of the bank of the packet just sent, ``phase`` idle cycles
+       after its last beat, and ``TRACECHECK``
+   * - ``sweep``
+     - ``name``, ``values``, ``steps``
+     - runs ``steps`` once per value, with every string ``$name`` in them
+       replaced by the value
    * - ``gap_claims``
      - ``count``
      - single-beat packets with tone index 2 and TLAST, each of which
@@ -245,12 +291,13 @@ exercise.
        ``tone_index_odd``, ``tone_index_symbol_edge``,
        ``last_cause_sequence``, ``cause_pileup``,
        ``corner_abort_while_draining``, ``abort_symbols_while_draining``,
-       ``seq_wrap``
+       ``seq_wrap``, ``idle_abort_edges``
      - every cause, its counter, LAST_CAUSE after each one and the ABORT
        bit, a cover check confined to the used rows and columns, two causes on one beat followed by a third on the next,
        discarding up to TLAST, recovery on the next beat, IDLE_LIMIT one
        cycle below and on its value up to 65,535 and never outside a
-       packet, odd tone indices, a repeated or early tone 0 at a symbol
+       packet, reads and clears on the edge of an IDLE_LIMIT abort, odd
+       tone indices, a repeated or early tone 0 at a symbol
        boundary, aborts between
        symbols while the other bank drains, the sequence number at every
        claim and its wrap
@@ -259,12 +306,15 @@ exercise.
        ``truncate_no_free_bank``, ``truncate_one_bank``,
        ``release_claim_one_bank``, ``release_claim_bank_order``,
        ``bank_status``, ``bank_status_one_bank``, ``queued_behind_process``,
-       ``drain_under_stall``
+       ``drain_under_stall``, ``claim_edges``, ``drain_edges``,
+       ``drain_after_ready``
      - NO_BANK and the DROP bit, a truncating start of packet that claims
        the bank it frees, a start of packet on the edge of the TLAST
        handshake that frees a bank, the lowest-numbered FREE bank, STATUS
        codes, DRAIN under a stalled sink, STREAMS before the bank check,
-       processing in arrival order
+       processing in arrival order, SEQ and STATUS read on the edge of a
+       claim, DRAIN on the edge after READY and on the edge after the TLAST
+       handshake of the packet ahead
    * - Registers and interrupts
      - ``registers_reset_values``, ``registers_pslverr``,
        ``registers_failed_writes``, ``registers_w1c_counters``,
@@ -304,6 +354,30 @@ and ``CNT_TONE_GAP`` at one, and an ABORT clear at t + 2 leaves the bit set.
 With an output TLAST handshake held to edge t, a CLEAR_COUNTERS or DONE
 clear runs from t - 2 to t + 2, so a clear at t leaves ``CNT_PACKETS`` at
 zero and DONE set.
+
+Four cases read on the edges of the events that ``clear_meets_event`` does
+not reach. In ``idle_abort_edges`` the IDLE_LIMIT abort is recorded at
+edge R = t + ``IDLE_LIMIT`` + 1 for limits of 1, 3 and 9. Reads of ``CNT_TRUNCATED``,
+``LAST_CAUSE`` and ``IRQ_STATUS`` that begin their setup phase from R - 2 to
+R + 2 must see the abort from R on. CLEAR_COUNTERS and ABORT clears complete
+from R - 2 to R + 2, so a clear at R leaves the counter at zero and the bit
+set. At a limit of 1 the clears start at R - 1, because a write that
+completes on the last beat's edge holds that beat back one cycle, which is
+itself an idle cycle that ends the packet. In ``claim_edges`` reads of
+``SEQ`` and ``STATUS`` begin from t - 2 to t + 2 around a start of packet at
+edge t and must show the claim from t + 1 on, and a CLEAR_COUNTERS on the
+same edges must leave ``SEQ`` alone. A claim has no status bit and ``SEQ``
+and ``STATUS`` are read-only, so there is no clear that meets it. In
+``drain_edges`` the TLAST handshake of the packet in bank 0 is released at
+edge h while bank 1 is READY, and reads from h - 3 to h + 3 must show bank
+0 FREE from h on and bank 1 DRAIN from h + 1 on. ``drain_after_ready``
+traces a bank with nothing ahead of it, with the sink ready and stopped, at
+1x1 and 2x2. None of the four counts processing cycles, so they hold for
+any processing time.
+
+The interface specification gives no edge at which the bank of an aborted
+packet reads FREE in ``STATUS``, so no case reads ``STATUS`` on the edges
+right after an abort.
 
 Reads after ``WAITOUT`` start their setup phase at the edge of the last TLAST
 handshake or later, because the scoreboard counts the packet at that edge.

@@ -158,12 +158,15 @@ module tb_top;
   bit finished = 1'b0;
   bit watchdog_fired = 1'b0;
 
+  // Script line of the command being run, for the failure messages
+  int script_line = 0;
+
   function automatic void check(input bit ok, input string text);
     if (ok) begin
       passed++;
     end else begin
       failed++;
-      $display("FAIL %s", text);
+      $display("FAIL %s (script line %0d)", text, script_line);
     end
   endfunction
 
@@ -200,7 +203,13 @@ module tb_top;
   logic [3:0] sync_strb;
   int sync_error;
   int sync_offset;
+  bit sync_read = 1'b0;
+  logic [APB_DATA_W-1:0] sync_mask;
   bit sync_release = 1'b0;
+  longint last_beat_edge = 0;
+
+  // STATUS fields of one bank seen by TRACE, by read edge after the last beat
+  int trace_state[longint];
 
   // Script commands
   task automatic do_reset(input int cycles);
@@ -362,11 +371,113 @@ module tb_top;
             line
         ) != 6 || $sscanf(
             line, "%*s %h %h %h %d %d", sync_addr, sync_data, sync_strb, sync_error, sync_offset
-        ) != 5 || sync_offset < -8 || sync_offset > 8) begin
+        ) != 5 || sync_offset < -16 || sync_offset > 8) begin
       check(1'b0, $sformatf("cannot parse '%s'", line));
       return;
     end
+    sync_read  = 1'b0;
     sync_write = 1'b1;
+  endtask
+
+  // The next BEAT's handshake comes OFFSET edges after the edge at which this
+  // read's setup phase begins, which is two edges before the one that
+  // completes it. The read sees what that edge left.
+  task automatic do_apbrsync(input string line);
+    int offset;
+    if (field_count(
+            line
+        ) != 6 || $sscanf(
+            line, "%*s %h %h %h %d %d", sync_addr, sync_data, sync_mask, sync_error, offset
+        ) != 5 || offset < -14 || offset > 10) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    sync_strb   = 4'b0000;
+    sync_offset = offset - 2;
+    sync_read   = 1'b1;
+    sync_write  = 1'b1;
+  endtask
+
+  // Reads STATUS back to back until the bank's field reads DRAIN or FREE, and
+  // keeps each field by the edge its read saw, counted from the last beat.
+  task automatic do_trace(input string line);
+    int bank;
+    longint unsigned max_cycles;
+    longint unsigned start;
+    longint seen;
+    int state;
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+    if (field_count(
+            line
+        ) != 3 || $sscanf(
+            line, "%*s %d %d", bank, max_cycles
+        ) != 2 || bank < 0 || bank > 1) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    start = cb.cycle;
+    forever begin
+      u_apb.read(12'h00c, rdata, error);
+      seen  = longint'(cb.cycle) - 2 - last_beat_edge;
+      state = int'(rdata[3*bank+:3]);
+      if (error) check(1'b0, $sformatf("cycle %0d: STATUS read gave PSLVERR", cb.cycle));
+      if (trace_state.exists(seen) && trace_state[seen] != state)
+        check(1'b0, $sformatf(
+              "cycle %0d: bank %0d read %0d at edge %0d after the last beat, %0d in an earlier trace",
+              cb.cycle,
+              bank,
+              state,
+              seen,
+              trace_state[seen]
+              ));
+      trace_state[seen] = state;
+      if (state == 5 || state == 0) break;
+      if (cb.cycle - start >= max_cycles) begin
+        check(1'b0, $sformatf(
+              "cycle %0d: %s timed out, bank %0d at %0d", cb.cycle, line, bank, state));
+        break;
+      end
+    end
+  endtask
+
+  // The traces so far must show the bank READY at exactly one edge r, in
+  // ingest or processing (INGEST, QUEUED or PROCESS) before it and DRAIN at
+  // r + 1 and at every later edge read.
+  task automatic do_tracecheck(input string line);
+    longint ready_edge;
+    int ready_count;
+    bit ok;
+    if (field_count(line) != 1) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    ready_count = 0;
+    ready_edge  = 0;
+    foreach (trace_state[read_edge]) begin
+      if (trace_state[read_edge] == 4) begin
+        ready_count++;
+        ready_edge = read_edge;
+      end
+    end
+    ok = ready_count == 1 && trace_state.exists(ready_edge + 1) && trace_state[ready_edge+1] == 5;
+    foreach (trace_state[read_edge]) begin
+      if (read_edge < ready_edge && !(trace_state[read_edge] inside {1, 2, 3})) ok = 1'b0;
+      if (read_edge > ready_edge && trace_state[read_edge] != 5) ok = 1'b0;
+    end
+    if (!ok) begin
+      foreach (trace_state[read_edge]) begin
+        $display("TRACE edge %0d state %0d", read_edge, trace_state[read_edge]);
+      end
+    end
+    check(ok, $sformatf(
+          "cycle %0d: the traces show READY at %0d edges, not one followed by DRAIN",
+          cb.cycle,
+          ready_count
+          ));
+    if (ready_count == 1)
+      $display("TRACE READY at edge %0d after the last beat, DRAIN at the next", ready_edge);
+    trace_state.delete();
   endtask
 
   task automatic check_released();
@@ -383,8 +494,9 @@ module tb_top;
                            input logic [S_TDATA_W-1:0] tdata);
     int write_wait;
     int beat_wait;
-    longint write_edge;
+    longint access_edge;
     longint beat_edge;
+    logic [APB_DATA_W-1:0] rdata;
     logic error;
     bit release_last;
     release_last = sync_release;
@@ -392,6 +504,7 @@ module tb_top;
     if (!sync_write) begin
       if (release_last) u_sink.hold_last = 1'b0;
       u_source.send(tuser, tlast, tdata);
+      last_beat_edge = longint'(cb.cycle);
       if (release_last) check_released();
       return;
     end
@@ -404,15 +517,29 @@ module tb_top;
           u_apb.release_bus();
           repeat (write_wait) @(cb);
         end
-        u_apb.write(sync_addr, sync_data, sync_strb, error);
-        write_edge = longint'(cb.cycle);
-        check(int'(error) == sync_error, $sformatf(
-              "cycle %0d: synchronized write %h %h gave PSLVERR %0d",
-              cb.cycle,
-              sync_addr,
-              sync_data,
-              error
-              ));
+        if (sync_read) begin
+          u_apb.read(sync_addr, rdata, error);
+          access_edge = longint'(cb.cycle);
+          check((rdata & sync_mask) == sync_data && int'(error) == sync_error, $sformatf(
+                "cycle %0d: synchronized read %h, %0d edges before the beat, read %h with PSLVERR %0d, expected %h",
+                cb.cycle,
+                sync_addr,
+                sync_offset + 2,
+                rdata,
+                error,
+                sync_data
+                ));
+        end else begin
+          u_apb.write(sync_addr, sync_data, sync_strb, error);
+          access_edge = longint'(cb.cycle);
+          check(int'(error) == sync_error, $sformatf(
+                "cycle %0d: synchronized write %h %h gave PSLVERR %0d",
+                cb.cycle,
+                sync_addr,
+                sync_data,
+                error
+                ));
+        end
         if (sync_offset > 0) u_apb.release_bus();
       end
       begin
@@ -423,14 +550,15 @@ module tb_top;
         if (release_last) u_sink.hold_last = 1'b0;
         u_source.send(tuser, tlast, tdata);
         beat_edge = longint'(cb.cycle);
+        last_beat_edge = beat_edge;
         if (release_last) check_released();
         if (sync_offset < 0) u_source.release_bus();
       end
     join
-    check(beat_edge - write_edge == longint'(sync_offset), $sformatf(
+    check(beat_edge - access_edge == longint'(sync_offset), $sformatf(
           "cycle %0d: synchronized beat came %0d edges after its write, not %0d",
           cb.cycle,
-          beat_edge - write_edge,
+          beat_edge - access_edge,
           sync_offset
           ));
   endtask
@@ -507,6 +635,7 @@ module tb_top;
         line, fd
     ) > 0) begin
       line_number++;
+      script_line = line_number;
       line = strip(line);
       if (line.len() == 0) continue;
       void'($sscanf(line, "%s", command));
@@ -522,7 +651,7 @@ module tb_top;
       // Idle the buses that this command does not use
       if (command != "BEAT") u_source.release_bus();
       if (command != "APBW" && command != "APBR" && command != "POLL" && command != "APBWRESET" &&
-          !(command == "BEAT" && sync_write))
+          command != "TRACE" && !(command == "BEAT" && sync_write))
         u_apb.release_bus();
 
       case (command)
@@ -572,6 +701,9 @@ module tb_top;
         "SYNCLAST": do_synclast(line);
         "APBWRESET": do_apbwreset(line);
         "APBWSYNC": do_apbwsync(line);
+        "APBRSYNC": do_apbrsync(line);
+        "TRACE": do_trace(line);
+        "TRACECHECK": do_tracecheck(line);
         "END": begin
           if (field_count(line) != 1)
             check(1'b0, $sformatf("line %0d: cannot parse '%s'", line_number, line));

@@ -100,6 +100,24 @@ class Generator:
             self._apb_inside_packet()
         self.emit("APBR %03x %08x %08x %d" % (addr, data & mask, mask, err))
 
+    def register_now(self, addr, mask=0xFFFFFFFF):
+        """A register's value in the model now, with STATUS taken from the banks it knows."""
+        addr &= 0xFFC
+        if addr != 0x00C:
+            return self.block.read(addr)
+        block = self.block
+        value = known = 0
+        for bank in range(2):
+            field = 7 << (3 * bank)
+            if bank >= block.num_banks or block.banks[bank] is None:
+                known |= field
+            elif block.banks[bank] is block.in_packet:
+                value |= 1 << (3 * bank)
+                known |= field
+        if mask & ~known:
+            raise CaseError("STATUS read of a bank that waits for processing or the output")
+        return value, 0
+
     def _apb_inside_packet(self):
         margin = self.block.idle_margin()
         if margin is not None and margin < 1000:
@@ -206,6 +224,181 @@ class Generator:
             write["addr"], write["data"] & 0xFFFFFFFF, write["strb"], write["err"],
             write["offset"]))
         return event
+
+    def sync_read_beat(self, sync, tuser, tlast, tdata):
+        """A beat with a read whose setup phase begins `offset` edges before it.
+
+        The read sees the state before the beat when it looks at the beat's
+        edge or earlier, and after it from the edge that records the beat's
+        last event (the claim and a first cause one edge after the beat, each
+        further cause one edge later).
+        """
+        beats = [line for line in self.lines if not line.startswith("#")]
+        if beats and beats[-1].startswith("BEAT"):
+            self.idle(SETTLE_CYCLES)
+        addr, offset = number(sync["addr"]), int(sync["offset"])
+        mask = number(sync.get("mask", 0xFFFFFFFF))
+        complete = offset - 2
+        if complete > -1:
+            margin = self.block.idle_margin()
+            if margin is not None and abs(complete + 1 - margin) < IDLE_GUARD:
+                raise CaseError("a read %d edges before the beat holds it back too close to "
+                                "IDLE_LIMIT" % offset)
+            self.block.idle_cycles(complete + 1)
+        before, err = self.register_now(addr, mask)
+        position = len(self.lines)
+        event = self.beat(tuser, tlast, tdata)
+        if complete < 0 and self.block.in_packet is not None:
+            self._apb_inside_packet()
+        after, _ = self.register_now(addr, mask)
+        causes = [word for word in event.split() if word in CAUSE_NAMES]
+        seen = -offset
+        if seen <= 0:
+            value = before
+        elif seen >= max(1, len(causes)) or before & mask == after & mask:
+            value = after
+        else:
+            raise CaseError("synchronized read between two causes of one beat")
+        mask = 0 if err else mask
+        self.lines.insert(position, "APBRSYNC %03x %08x %08x %d %d" % (
+            addr, value & mask, mask, err, offset))
+        return event
+
+    def op_idle_abort(self, step):
+        """An open packet left to the IDLE_LIMIT abort, with one access tied to its edge.
+
+        The last beat sent is accepted at edge t and the abort is recorded at
+        R = t + IDLE_LIMIT + 1. A write completes, or a read begins its setup
+        phase, at edge R + `at`. A read sees the abort from `at` = 0 on. A
+        CLEAR_COUNTERS from `at` = 0 on leaves every counter at zero, and a
+        write of one to ABORT clears the bit only from `at` = 1 on.
+        """
+        block = self.block
+        cfg = block_model.config_from_registers(block.active)
+        limit = cfg.idle_limit
+        if limit == 0 or block.in_packet is not None or block.discarding:
+            raise CaseError("idle_abort needs IDLE_LIMIT and no open packet")
+        yi, yq, erase = stim.noise_only(self.rng, cfg)
+        beat_list = stim.beats(yi, yq, erase)[:int(step.get("cut", 2))]
+        if not beat_list or beat_list[-1][1]:
+            raise CaseError("idle_abort must stop before the last beat")
+        access = step.get("write") or step.get("read")
+        if bool(step.get("write")) == bool(step.get("read")):
+            raise CaseError("idle_abort takes one write or one read")
+        if step.get("read") and len(beat_list) < 2:
+            raise CaseError("idle_abort reads after a second beat, clear of the claim")
+        at = int(access["at"])
+        offset = -(limit + 1 + at)
+
+        # an access that completes at or before the beat's edge holds the beat back
+        complete = offset - 2 if step.get("read") else offset
+        gap = complete + 1 if complete > -1 else 0
+        if gap >= limit:
+            raise CaseError("an access at R %+d holds the last beat back %d cycles, which reaches "
+                            "IDLE_LIMIT" % (at, gap))
+        self.comment("packet %s left open for IDLE_LIMIT %d, access at R %+d"
+                     % (step.get("label", ""), limit, at))
+        for beat in beat_list[:-1]:
+            event = self.beat(*beat)
+            if block.in_packet is None:
+                raise CaseError("idle_abort packet ended early: %s" % event)
+
+        position = len(self.lines)
+        block.idle_cycles(gap)
+        event = self.beat(*beat_list[-1])
+        if block.in_packet is None or any(word in CAUSE_NAMES for word in event.split()):
+            raise CaseError("idle_abort packet ended early: %s" % event)
+        if step.get("read"):
+            addr = number(access["addr"])
+            mask = number(access.get("mask", 0xFFFFFFFF))
+            value, err = self.register_now(addr, mask) if at < 0 else (None, 0)
+            block.idle_cycles(limit)
+            if at >= 0:
+                value, err = self.register_now(addr, mask)
+            mask = 0 if err else mask
+            line = "APBRSYNC %03x %08x %08x %d %d" % (addr, value & mask, mask, err, offset)
+        else:
+            addr, data = number(access["addr"]), number(access["data"])
+            strb = number(access.get("strb", 15))
+            if addr not in (CTRL, IRQ_STATUS) or addr == CTRL and data & ~CLEAR_COUNTERS:
+                raise CaseError("idle_abort writes only CLEAR_COUNTERS or IRQ_STATUS")
+            clear_first = at < 0 if addr == CTRL else at <= 0
+            if clear_first:
+                err = block.write(addr, data, strb)
+                block.idle_cycles(limit)
+            else:
+                block.idle_cycles(limit)
+                err = block.write(addr, data, strb)
+            line = "APBWSYNC %03x %08x %x %d %d" % (addr, data & 0xFFFFFFFF, strb, err, offset)
+        if block.in_packet is not None:
+            raise CaseError("idle_abort: the model kept the packet")
+        self.lines.insert(position, line)
+        self.emit("IDLE %d" % (limit + 4))
+
+    def op_drain_release(self, step):
+        """The TLAST handshake of the oldest packet meets a read of STATUS.
+
+        The sink starts with the oldest packet's TLAST beat held, so its bank
+        waits in DRAIN until the bank behind it is READY. The beat is
+        released on the edge h of a stray beat, and the read begins its setup
+        phase `offset` edges before h. The old bank reads FREE from h on, and the bank behind it
+        reads READY at h and DRAIN from h + 1 on.
+        """
+        block = self.block
+        offset = int(step["offset"])
+        if self.sink != 0 or len(self.pending) != 2 or block.in_packet is not None:
+            raise CaseError("drain_release needs two packets waiting and a stopped sink")
+        if not -4 <= offset <= 8:
+            raise CaseError("drain_release reads from 8 edges before to 4 after the handshake")
+        old, new = block.outbox[0].bank, block.outbox[1].bank
+        held = 5 << (3 * old) | 4 << (3 * new)
+
+        # the sink starts with the hold already set, so the TLAST beat cannot leave early
+        self.sink = 100
+        self.emit("SINK 100")
+        self.emit("SYNCLAST %d" % step.get("max_cycles", 200000))
+        self.emit("POLL 00c %08x 0000003f %d" % (held, step.get("max_cycles", 200000)))
+        seen = -offset
+        value = held if seen < 0 else 4 << (3 * new) if seen == 0 else 5 << (3 * new)
+        self.emit("APBRSYNC 00c %08x 0000003f 0 %d" % (value, offset))
+        tdata = int(self.rng.integers(0, 1 << 62)) << 64 | int(self.rng.integers(0, 1 << 62))
+        tuser = int(self.rng.integers(0, 1 << 17)) << 1
+        event = self.beat(tuser, 0, tdata)
+        if event != "stray":
+            raise CaseError("drain_release beat gave '%s'" % event)
+        self.received += 1
+        block.drain(1)
+        del self.pending[:1]
+
+    def op_status_trace(self, step):
+        """Reads the bank of the packet just sent until it reads DRAIN, `phase` edges late."""
+        block = self.block
+        bank = int(step["bank"])
+        if not self.lines or not self.lines[-1].startswith("BEAT"):
+            raise CaseError("status_trace must follow the last beat of a packet")
+        if len(self.pending) != 1 or block.outbox[-1].bank != bank:
+            raise CaseError("status_trace needs the packet of bank %d alone in the block" % bank)
+        phase = int(step.get("phase", 0))
+        if phase:
+            self.idle(phase, exact=True)
+        self.emit("TRACE %d %d" % (bank, step.get("max_cycles", 100000)))
+
+    def op_sweep(self, step):
+        """Runs `steps` once per value, with every string "$name" in them replaced by it."""
+        marker = "$" + step["name"]
+
+        def put(item, value):
+            if isinstance(item, dict):
+                return {key: put(entry, value) for key, entry in item.items()}
+            if isinstance(item, list):
+                return [put(entry, value) for entry in item]
+            return value if item == marker else item
+
+        for value in step["values"]:
+            self.run(put(step["steps"], value))
+
+    def op_status_trace_check(self, step):
+        self.emit("TRACECHECK")
 
     def idle(self, cycles, exact=False):
         margin = self.block.idle_margin()
@@ -455,6 +648,11 @@ class Generator:
                 block.drain(1)
             del self.pending[:1]
 
+        # an APB read whose setup phase begins `offset` edges before the start of packet
+        read_sync = step.get("read_with_sop")
+        if read_sync and (step.get("write_with_sop") or earlier):
+            raise CaseError("read_with_sop goes with neither write_with_sop nor at_release")
+
         # an APB write that completes `offset` edges before the start of packet
         sync = step.get("write_with_sop")
         write = None
@@ -500,7 +698,9 @@ class Generator:
         for index, beat in enumerate(beat_list):
             if latency and index == len(beat_list) - 1:
                 self.emit("LATSTART")
-            if index == 0 and write:
+            if index == 0 and read_sync:
+                self.sync_read_beat(read_sync, *beat)
+            elif index == 0 and write:
                 self.sync_beat(write, *beat, earlier=earlier)
                 if write["offset"] < 0 and block.in_packet is not None:
                     self._apb_inside_packet()

@@ -400,9 +400,13 @@ feature or check not yet built.
 - The 32-bit counters reach 2^32 - 1 only in the `tce_csr_counters` proof.
   No simulation gets there, because it takes 2^32 events at the ports and
   the testbench has no way to preload a counter.
-- The interface specification gives the edge at which an `IDLE_LIMIT`
-  abort is recorded, at which a claim shows in `SEQ` and `STATUS`, and at
-  which a bank moves to DRAIN, but no case reads or clears on those exact
-  edges. The cases check these events only once they have settled. The
-  edges of stray beats, of the causes of a beat and of an output TLAST
-  handshake are checked on every edge by `clear_meets_event`.
+- The interface specification gives no edge at which the bank of an
+  aborted or dropped packet reads FREE in `STATUS`. Its event timing table
+  lists the claim but not the return to FREE, so no case reads `STATUS` on
+  the edges just after an abort. The other events of that table are read
+  and cleared on their own edge and the edges either side
+  (`clear_meets_event`, `idle_abort_edges`, `claim_edges`), and so is the
+  move to DRAIN (`drain_edges`, `drain_after_ready`), except that at an
+  `IDLE_LIMIT` of 1 no clear can complete two edges before the abort. That
+  edge is the one that accepts the last beat, and a write tied to it holds
+  the beat back one cycle, which ends the packet early.
