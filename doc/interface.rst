@@ -592,6 +592,14 @@ Events are recorded at fixed edges.
    * - bank claim by a start of packet accepted at edge t
      - t + 1
      - ``SEQ``, bank state INGEST in ``STATUS``
+   * - abort of a packet on a beat accepted at edge t, or an ``IDLE_LIMIT``
+       abort recorded at edge t
+     - t + 1, or t for the ``IDLE_LIMIT`` abort
+     - bank state FREE in ``STATUS``
+   * - abort of a start of packet accepted at edge t that claims its bank
+       and fails its own check
+     - t + 2, after INGEST at t + 1
+     - bank state FREE in ``STATUS``
    * - TLAST handshake of an output packet at edge t
      - t
      - the packet counters, DONE, LOW_CONF, bank state FREE in ``STATUS``

@@ -307,7 +307,7 @@ exercise.
        ``release_claim_one_bank``, ``release_claim_bank_order``,
        ``bank_status``, ``bank_status_one_bank``, ``queued_behind_process``,
        ``drain_under_stall``, ``claim_edges``, ``drain_edges``,
-       ``drain_after_ready``
+       ``drain_after_ready``, ``abort_free_edges``
      - NO_BANK and the DROP bit, a truncating start of packet that claims
        the bank it frees, a start of packet on the edge of the TLAST
        handshake that frees a bank, the lowest-numbered FREE bank, STATUS
@@ -368,6 +368,9 @@ itself an idle cycle that ends the packet. In ``claim_edges`` reads of
 edge t and must show the claim from t + 1 on, and a CLEAR_COUNTERS on the
 same edges must leave ``SEQ`` alone. A claim has no status bit and ``SEQ``
 and ``STATUS`` are read-only, so there is no clear that meets it. In
+``abort_free_edges`` a start of packet at edge t that claims bank 0 and fails
+on its own beat must read INGEST at t + 1 and FREE from t + 2, and an
+``IDLE_LIMIT`` abort recorded at R must read FREE from R on. In
 ``drain_edges`` the TLAST handshake of the packet in bank 0 is released at
 edge h while bank 1 is READY, and reads from h - 3 to h + 3 must show bank
 0 FREE from h on and bank 1 DRAIN from h + 1 on. ``drain_after_ready``

@@ -253,8 +253,14 @@ class Generator:
         after, _ = self.register_now(addr, mask)
         causes = [word for word in event.split() if word in CAUSE_NAMES]
         seen = -offset
+        words = event.split()
+        claimed = int(words[words.index("claim") + 2]) if "claim" in words else None
         if seen <= 0:
             value = before
+        elif (seen == 1 and addr == 0x00C and claimed is not None
+              and self.block.banks[claimed] is None):
+            # a claim that fails on its own beat shows INGEST for one edge
+            value = after | 1 << (3 * claimed)
         elif seen >= max(1, len(causes)) or before & mask == after & mask:
             value = after
         else:

@@ -400,13 +400,14 @@ feature or check not yet built.
 - The 32-bit counters reach 2^32 - 1 only in the `tce_csr_counters` proof.
   No simulation gets there, because it takes 2^32 events at the ports and
   the testbench has no way to preload a counter.
-- The interface specification gives no edge at which the bank of an
-  aborted or dropped packet reads FREE in `STATUS`. Its event timing table
-  lists the claim but not the return to FREE, so no case reads `STATUS` on
-  the edges just after an abort. The other events of that table are read
-  and cleared on their own edge and the edges either side
-  (`clear_meets_event`, `idle_abort_edges`, `claim_edges`), and so is the
-  move to DRAIN (`drain_edges`, `drain_after_ready`), except that at an
-  `IDLE_LIMIT` of 1 no clear can complete two edges before the abort. That
-  edge is the one that accepts the last beat, and a write tied to it holds
-  the beat back one cycle, which ends the packet early.
+- The return to FREE after an abort on a beat other than the start of
+  packet (for example TONE_DUP in mid-packet, FREE one edge after the beat)
+  is read only once it has settled, because the testbench ties a read to
+  the start of packet alone. The other events of the event timing table are
+  read and cleared on their own edge and the edges either side
+  (`clear_meets_event`, `idle_abort_edges`, `claim_edges`,
+  `abort_free_edges`), and so is the move to DRAIN (`drain_edges`,
+  `drain_after_ready`), except that at an `IDLE_LIMIT` of 1 no clear can
+  complete two edges before the abort. That edge is the one that accepts
+  the last beat, and a write tied to it holds the beat back one cycle,
+  which ends the packet early.
