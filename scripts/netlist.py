@@ -237,6 +237,8 @@ def run_steps(label, steps, args, table):
     Each step's time and peak go to a table, and one line sums them up.
     Returns the names of the steps that failed.
     """
+    if not steps:
+        return []
     start = time.monotonic()
     share = args.step_limit / args.jobs if args.step_limit else 0
     failed = []
