@@ -164,7 +164,8 @@ accept:
 		|| { echo "accept: dv/model/tcemodel/accept.py does not exist yet" >&2; exit 1; }
 	$(MODEL_ENV) $(PYTHON) -m tcemodel.accept
 
-# Formal proofs, each in its own folder, JOBS of them at a time
+# Formal proofs, each in its own folder, JOBS of them at a time. The tasks of
+# one file run one after another.
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 
 formal:
@@ -174,7 +175,11 @@ formal:
 $(addprefix formal-,$(PROOFS)): formal-%:
 	@$(call need_tool,sby)
 	@mkdir -p $(BUILD_DIR)/formal
-	@sby -f -d $(BUILD_DIR)/formal/$* formal/$*.sby > $(BUILD_DIR)/formal/$*.log 2>&1 \
+	@if grep -q '^\[tasks\]' formal/$*.sby; then \
+		sby -f --sequential --prefix $(BUILD_DIR)/formal/$* formal/$*.sby; \
+	else \
+		sby -f -d $(BUILD_DIR)/formal/$* formal/$*.sby; \
+	fi > $(BUILD_DIR)/formal/$*.log 2>&1 \
 		&& echo "formal $*: PASS" \
 		|| { tail -20 $(BUILD_DIR)/formal/$*.log; echo "formal $*: FAILED"; exit 1; }
 

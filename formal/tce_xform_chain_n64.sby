@@ -1,0 +1,26 @@
+# Engine contract at N = 64, with the stages replaced by the models that tce_xform_stages and tce_xform_reorder prove: whole blocks in order with their tags, each starting exactly 33 cycles after its first input word (limit 48) (k-induction, unbounded)
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --ignore-assertions -U SYNTHESIS --top tce_xform_chain_formal -G N_LOG=0 tce_pkg.sv tce_xform_pkg.sv tce_xform_models.sv tce_xform_stand_ins.sv tce_xform.sv tce_xform_chain_formal.sv
+read_slang --top tce_xform_chain_check tce_pkg.sv tce_xform_chain_check.sv
+prep -top tce_xform_chain_check
+flatten
+memory_map
+opt -fast
+techmap
+opt -fast -purge
+
+[files]
+rtl/tce_pkg.sv
+rtl/tce_xform_pkg.sv
+rtl/tce_xform.sv
+formal/tce_xform_models.sv
+formal/tce_xform_stand_ins.sv
+formal/tce_xform_chain_formal.sv
+formal/tce_xform_chain_check.sv
