@@ -615,15 +615,18 @@ Formal proofs
 -------------
 
 ``make formal`` runs every ``formal/*.sby`` file with SymbiYosys, one after
-another, and stops at the first one that does not pass. A proof that ends
+another, and stops at the first one that does not pass. A file with several
+tasks (``tce_xform_stages`` and ``tce_xform_reorder``) runs them one after
+another and passes only if every task passes. A proof that ends
 undecided fails like a counterexample. Every proof here is unbounded. The
 ``abc pdr`` proofs hold in every reachable state, and the ``smtbmc`` proofs
 are by k-induction, whose depth (2 to 6, and 36 for the tapdet noise run) is
 the length of the induction window and not a limit on the cycles covered.
-One run, ``tce_xform_bmc``, is bounded. It checks the engine contract for 64
-cycles after reset and is not a proof of it (see "Unit contracts"). Each harness but the counter
-proof's resets the design in its first cycle and lets reset come back at any
-later cycle. Yosys reads
+One run, ``tce_xform_bmc``, is bounded. It runs the whole engine with its
+real stages for 64 cycles after reset, next to the engine contract proofs,
+which replace the stages by their models (see "Unit contracts"). Each
+harness but the counter proof's resets the design in its first cycle and
+lets reset come back at any later cycle. Yosys reads
 immediate assertions only, so each property is written in its harness as an
 assertion over counters and flags, and the same property runs as concurrent
 SVA in every top-level simulation (see below).
@@ -839,7 +842,8 @@ real units.
      - whole blocks in order, the first word after the last input word and
        within this many cycles of the first
      - 2 N/8 + 32 cycles
-     - bounded only, ``tce_xform_bmc`` (not a proof)
+     - ``tce_xform_stages``, ``tce_xform_reorder`` and ``tce_xform_chain_n64``
+       to ``tce_xform_chain_n512``, every size
    * - ``tce_tapdet``
      - one decision per inverse block, after its last word
      - exactly 8 cycles
@@ -849,6 +853,7 @@ real units.
        of its last word or the previous result
      - 32 cycles
      - ``tce_tapdet_noise``, with at most 9 inverse blocks waiting
+       (``tce_seq_noise`` at the sizes of the sequencer proof)
    * - ``tce_tapdet``
      - the antenna step answered within
      - 16 cycles
@@ -871,9 +876,9 @@ tone. Ingest claims, aborts and queues the other bank freely, which includes
 an abort between two training symbols while a bank processes, and the output
 drains at will. It leaves out other sizes, more than four links, three or
 four iterations, the one-bank build, the contents of jobs and results, and
-the inside of refill and the engine, whose contracts are checked in
-simulation only, and the inside of tapdet, whose contracts are proved apart
-(see "Unit contracts"). The window rule is argued from those contracts, and
+the inside of refill, whose contracts are checked in simulation only, and
+the inside of tapdet and the engine, whose contracts are proved apart (see
+"Unit contracts"). The window rule is argued from those contracts, and
 ``a_answer_window`` in ``tce_seq`` checks it in every case. The bank proof
 keeps its own abstract bounds (8 cycles for ingest and processing) and counts
 from the claim. ``tce_bank_chain`` carries the unit figures instead. It runs
@@ -937,8 +942,8 @@ cover N = 64 to 512 at once. The harness assumes only these input rules:
      - ``tce_seq``, which raises it only in ``SEQ_ANTENNA`` and waits for the
        answer in ``SEQ_ANTENNA_WAIT``
    * - At most 9 inverse blocks have ended without their noise result
-     - not proved. The sequencer's records allow two noise results pending
-       per link (see below).
+     - ``tce_seq_noise`` at the sizes of the sequencer proof, and argued for
+       larger ones (see below)
 
 The three runs prove the three contracts of the table above.
 
@@ -965,27 +970,94 @@ The three runs prove the three contracts of the table above.
 
 The rate rule is needed because the divider takes 10 cycles a request while
 an inverse block at N = 64 can end every 8 cycles, and the request queue holds
-8. With at most 9 blocks waiting, the queue never overflows. The sequencer
-does not bound this count by itself. Its link records allow up to two noise
-results pending per link, and the order assertion in ``tce_tapdet`` allows 32
-blocks waiting. What should keep the count low is that a link's next inverse
-block comes only after its forward block has passed the same engine, so
-inverse blocks reach the divider at about half the engine's block rate or
-less. That argument was not checked against the sequencer, and no proof
-covers it. In simulation the queue assertions in ``tce_tapdet_noise`` check
-the queue in every case (see the README's known issues).
+8. With at most 9 blocks waiting, the queue never overflows.
 
-The engine contract has a bounded run only. ``tce_xform_bmc`` checks it at N =
-64 with free samples and tags and whole input blocks of 8 consecutive words,
-for the first 64 cycles after reset (``abc bmc3``). That is a bounded result
-and not a proof of the contract. The same harness
-(``formal/tce_xform_formal.sv``) was run once with ``abc pdr`` in place of
-the bounded engine, outside ``make formal``, and did not decide in 400 s.
-After the gate-level cut, the cone still holds about 1,100 flops: the tag
-delay lines of every delay-feedback stage, including those bypassed at N =
-64, and the control of the reorder buffer. An induction proof
-needs lemmas that tie the delay lines to the blocks in flight, which were not
-written.
+``tce_seq_noise`` checks the count against the sequencer. It runs the
+sequencer harness (see "Sequencer") with the lemmas and properties of
+``tce_seq`` assumed, as ``tce_seq_bound`` does, and proves by k-induction
+(depth 2) that the inverse blocks that have left the engine without their
+noise result never number more than 9. The harness answers noise requests at
+any time, so the proof rests on the link records alone. At its sizes (at most
+four links, one or two iterations) a link owes at most one noise result per
+inverse block it has started, so the count never passes 8. The proof says
+nothing about 4x4, where 16 links could owe two results each by their
+records.
+
+At larger sizes the count is held down by time, and this is argued, not
+proved. An engine block takes N/8 cycles, and each link's inverse and
+forward blocks alternate. Over any stretch of the engine output, the inverse
+blocks therefore outnumber the forward blocks by at most the number of links
+whose last block in the stretch is an inverse block. At the end of the
+stretch each such link either holds one of the 8 slots or has had its final
+forward job accepted with the block not yet out. Refill holds at most 8
+accepted blocks in its order queue (an assertion in simulation), and the
+engine holds at most 5 blocks at N = 64 plus the one leaving it
+(``tce_xform_chain_n64``), so B blocks contain at most (B + 22)/2 inverse
+blocks. Take the stretch from the last cycle with no block waiting. At N =
+64, T cycles hold at most T/8 + 1 blocks, while the divider returns its first
+result within 21 cycles and the next ones every 10 cycles. The difference
+never exceeds 7 for any T, so 9 is not reached, and larger N only spaces the
+blocks further apart. The queue assertions in ``tce_tapdet_noise`` check the
+queue in every simulation case, but no case measures the count.
+
+The engine contract is proved in three steps at every size. Each stage of
+the engine is first shown to match a small control model, and the engine is
+then proved with every stage replaced by its model. The models are in
+``formal/tce_xform_models.sv``. A delay model returns each valid bit, and
+the tag that comes with it, exactly L cycles after they came in. The
+reorder model starts a block's output 4 cycles after its last column write,
+returns N/8 consecutive words with the tag it took at that write, and is
+busy from that write to the last word. As in the exponent runs, each
+harness reads the RTL without its assertions and a check module asserts the
+harness's results.
+
+* ``tce_xform_stages`` has one task per stage: the delay-feedback stage at
+  each span (32, 16, 8, 4, 2 and 1, so L is the span plus 1), the lane and
+  the cross twiddle (L = 3) and the cross-lane butterfly (L = 8). Valid
+  bits, tags and samples are free in every cycle. The stage must match the
+  model's valid bit in every cycle and its tag whenever the bit is set. The
+  lemmas tie the valid shift register, each entry of the tag delay line
+  (the register file of spans 32 and 16, addressed from its write counter),
+  the read register and the W8 pipeline to the model's line.
+* ``tce_xform_reorder`` has one task per size. Word positions count up to
+  N/8 - 1 and wrap, with any gap between words and a free position in the
+  gaps, and the block tag is free. The size is free in the first cycle after
+  reset while no word comes, which is what the engine's size register does.
+  The buffer must match the model's block start, valid, first, last and busy
+  in every cycle and its tag on every first word. The lemmas tie the read
+  counter, the read tag and the read pipeline to the model's counts for the
+  last two blocks.
+* ``tce_xform_chain_n64`` to ``tce_xform_chain_n512`` run ``tce_xform`` with
+  every stage replaced by its model (``formal/tce_xform_stand_ins.sv``), so
+  that the input stage, the tag queue, the size register and the stage
+  bypass are the RTL's own. Input blocks are N/8 consecutive words with free
+  tags and samples. The harness keeps the age and tag of every block from
+  its first input word to its first output word. The runs prove that each
+  block's first output word comes exactly 33, 53, 86 or 151 cycles after its
+  first input word, in order and with the block's tag, that blocks leave
+  whole with ``o_last`` on the last word, that the engine is idle once every
+  block has left, that the tag queue neither overflows nor underflows, and
+  that the reorder buffer gets its words in the order its own run assumes.
+  The lemmas place every word of every block in flight at its entry of the
+  models' delay lines, match the tag queue entry by entry to the blocks not
+  yet written to the reorder buffer, and tie the reorder model to the last
+  block written.
+
+The figures are the latencies that ``tb_xform`` measures, within the
+contract's 48, 64, 96 and 160 cycles. The steps join without a gap. Each
+stage run covers every input, valid or not, so what a stage returns with a
+valid bit depends only on what came in with one, and the reorder run leaves
+the position free between words. The samples, ``o_word`` and the tag on the
+later words of a block are outside the contract. The output exponent has its
+own run (see "Block exponents"), and ``tb_xform`` checks the samples against
+NumPy.
+
+``tce_xform_bmc`` still runs the engine with its real stages at N = 64, free
+samples and tags and whole input blocks, for 64 cycles after reset (``abc
+bmc3``). It is the one run in which the RTL stages and the engine's own
+logic run together, and it is bounded. Before the stage models were written,
+its harness (``formal/tce_xform_formal.sv``) was run once with ``abc pdr`` in
+place of the bounded engine and did not decide in 400 s.
 
 Planted faults show that each run can fail. They are deliberate test bugs,
 each applied to a copy of one file outside the repository.
@@ -1015,6 +1087,15 @@ each applied to a copy of one file outside the repository.
    * - engine tag queue read at its write pointer
      - ``tce_xform_bmc``
      - counterexample, a block leaves with another block's tag at cycle 34
+   * - tag line of the span-32 stage read one entry early
+     - ``tce_xform_stages`` (span 32)
+     - counterexample from reset at step 29, on the tag line lemma
+   * - reorder buffer's first-word flag taken one read stage early
+     - ``tce_xform_reorder`` (N = 64)
+     - counterexample from reset at step 12, on the contract
+   * - engine input routed to the span-8 stage for N = 256 in place of 128
+     - ``tce_xform_chain_n128``
+     - counterexample from reset at step 3, on the delay-line lemma
 
 The refill contracts have no proof. ``tce_refill`` has seven submodules, two
 job channels with their own queues and a slot schedule on the engine input,

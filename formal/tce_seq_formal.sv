@@ -712,6 +712,8 @@ module tce_seq_formal
     if (i_rst_n) begin
 `ifdef TCE_SEQ_BOUND
       assume (&lemma && &helper);
+`elsif TCE_SEQ_NOISE
+      assume (&lemma && &helper);
 `else
       assert (&lemma && &helper);
 `endif
@@ -727,6 +729,20 @@ module tce_seq_formal
               (AGE_W + 1)'(responses_total) * (AGE_W + 1)'(WINDOW) + (AGE_W + 1)'(stall_r));
       assert ((AGE_W + 1)'(process_age_r) < process_max);
     end
+  end
+`endif
+
+  // Inverse blocks that have ended without their noise result, the count
+  // that the tapdet noise proof assumes to stay at 9 or below
+`ifdef TCE_SEQ_NOISE
+  logic [4:0] noise_waiting;
+
+  always_comb begin
+    noise_waiting = '0;
+    for (int l = 0; l < LINKS_USED; l++) begin
+      noise_waiting = noise_waiting + 5'(noise_pending_r[l]);
+    end
+    if (i_rst_n) assert (noise_waiting <= 5'd9);
   end
 `endif
 

@@ -60,11 +60,11 @@ module tce_xform_chain_formal
   typedef logic [AGE_W-1:0] age_t;
   typedef logic [COUNT_W-1:0] count_t;
 
-  logic                    out_valid;
-  logic                    out_first;
-  logic                    out_last;
-  xform_tag_t              out_tag;
-  logic                    idle;
+  logic       out_valid;
+  logic       out_first;
+  logic       out_last;
+  xform_tag_t out_tag;
+  logic       idle;
 
   tce_xform u_xform (
       .i_clk  (i_clk),
@@ -98,9 +98,9 @@ module tce_xform_chain_formal
   end
 
   // Blocks from the first input word to the first output word, oldest first
-  logic   push;
-  logic   pop;
-  count_t count_r;
+  logic                    push;
+  logic                    pop;
+  count_t                  count_r;
   age_t       [BLOCKS-1:0] age_r;
   xform_tag_t [BLOCKS-1:0] tag_r;
 
@@ -230,7 +230,7 @@ module tce_xform_chain_formal
   // Every entry of the stage models' delay lines
   logic [8:0] lines_ok;
 
-`define TCE_LINE_CHECK(index, stage, length, at, used) \
+  `define TCE_LINE_CHECK(index, stage, length, at, used) \
   logic [length-1:0] stage``_ok; \
   for (genvar k = 0; k < length; k++) begin : g_``stage \
     assign stage``_ok[k] = (used) ? word_ok(at + k + 1, u_xform.stage.u_model.valid_line_r[k], \
@@ -249,7 +249,7 @@ module tce_xform_chain_formal
   `TCE_LINE_CHECK(7, u_cross_twiddle, 3, AT_CROSS_TWIDDLE, 1)
   `TCE_LINE_CHECK(8, u_cross, 8, AT_CROSS, 1)
 
-`undef TCE_LINE_CHECK
+  `undef TCE_LINE_CHECK
 
   // Lemmas
   typedef logic [SINCE_W-1:0] since_t;

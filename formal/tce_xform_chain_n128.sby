@@ -4,7 +4,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions -U SYNTHESIS --top tce_xform_chain_formal -G N_LOG=1 tce_pkg.sv tce_xform_pkg.sv tce_xform_models.sv tce_xform_stand_ins.sv tce_xform.sv tce_xform_chain_formal.sv

@@ -102,17 +102,23 @@ module tce_xform_reorder_model
   end
 
   function automatic logic in_window(input logic present, input since_t since, input since_t low,
-                                  input since_t high);
+                                     input since_t high);
     return present && since >= low && since <= high;
   endfunction
 
-  assign o_valid = in_window(new_valid_r, new_since_r, SINCE_W'(FIRST_AT), last_at) ||
-      in_window(old_valid_r, old_since_r, SINCE_W'(FIRST_AT), last_at);
+  assign o_valid = in_window(
+      new_valid_r, new_since_r, SINCE_W'(FIRST_AT), last_at
+  ) || in_window(
+      old_valid_r, old_since_r, SINCE_W'(FIRST_AT), last_at
+  );
   assign o_first = new_valid_r && new_since_r == SINCE_W'(FIRST_AT);
   assign o_last = (new_valid_r && new_since_r == last_at) ||
       (old_valid_r && old_since_r == last_at);
   assign o_tag = new_tag_r;
-  assign o_busy = in_window(new_valid_r, new_since_r, SINCE_W'(1), last_at) ||
-      in_window(old_valid_r, old_since_r, SINCE_W'(1), last_at);
+  assign o_busy = in_window(
+      new_valid_r, new_since_r, SINCE_W'(1), last_at
+  ) || in_window(
+      old_valid_r, old_since_r, SINCE_W'(1), last_at
+  );
 
 endmodule

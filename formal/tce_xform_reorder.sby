@@ -10,7 +10,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 n64: read_slang --ignore-assertions -U SYNTHESIS --top tce_xform_reorder_formal -G N_LOG=0 tce_pkg.sv tce_xform_pkg.sv tce_rf_2p.sv tce_xform_reorder.sv tce_xform_models.sv tce_xform_reorder_formal.sv

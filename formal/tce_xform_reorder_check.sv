@@ -3,13 +3,13 @@ module tce_xform_reorder_check
   import tce_pkg::*;
   import tce_xform_pkg::*;
 (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic [1:0] i_n_log,
-    input logic       i_valid,
-    input logic [WORD_W-1:0] i_pos,
-    input xword_t     i_data,
-    input xform_tag_t i_block_tag
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic       [       1:0] i_n_log,
+    input logic                    i_valid,
+    input logic       [WORD_W-1:0] i_pos,
+    input xword_t                  i_data,
+    input xform_tag_t              i_block_tag
 );
 
   logic inputs_ok;

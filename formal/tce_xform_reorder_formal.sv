@@ -14,16 +14,16 @@ module tce_xform_reorder_formal
 #(
     parameter int N_LOG = 0
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic [1:0] i_n_log,
-    input  logic       i_valid,
-    input  logic [WORD_W-1:0] i_pos,
-    input  xword_t     i_data,
-    input  xform_tag_t i_block_tag,
-    output logic       o_inputs_ok,
-    output logic       o_lemma_ok,
-    output logic       o_contract_ok
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic       [       1:0] i_n_log,
+    input  logic                    i_valid,
+    input  logic       [WORD_W-1:0] i_pos,
+    input  xword_t                  i_data,
+    input  xform_tag_t              i_block_tag,
+    output logic                    o_inputs_ok,
+    output logic                    o_lemma_ok,
+    output logic                    o_contract_ok
 );
 
   localparam int WORDS = 8 << N_LOG;
@@ -147,15 +147,23 @@ module tce_xform_reorder_formal
 
     // Read pipeline
     if (u_reorder.stage1_valid_r != inside_of(2, WORDS + 1)) o_lemma_ok = 1'b0;
-    if (u_reorder.stage1_valid_r && (u_reorder.stage1_first_r != at(new_valid, new_since, 2) ||
-        u_reorder.stage1_last_r != (at(new_valid, new_since, WORDS + 1) ||
-                                    at(old_valid, old_since, WORDS + 1)))) begin
+    if (u_reorder.stage1_valid_r && (u_reorder.stage1_first_r != at(
+            new_valid, new_since, 2
+        ) || u_reorder.stage1_last_r != (at(
+            new_valid, new_since, WORDS + 1
+        ) || at(
+            old_valid, old_since, WORDS + 1
+        )))) begin
       o_lemma_ok = 1'b0;
     end
     if (u_reorder.stage2_valid_r != inside_of(3, WORDS + 2)) o_lemma_ok = 1'b0;
-    if (u_reorder.stage2_valid_r && (u_reorder.stage2_first_r != at(new_valid, new_since, 3) ||
-        u_reorder.stage2_last_r != (at(new_valid, new_since, WORDS + 2) ||
-                                    at(old_valid, old_since, WORDS + 2)))) begin
+    if (u_reorder.stage2_valid_r && (u_reorder.stage2_first_r != at(
+            new_valid, new_since, 3
+        ) || u_reorder.stage2_last_r != (at(
+            new_valid, new_since, WORDS + 2
+        ) || at(
+            old_valid, old_since, WORDS + 2
+        )))) begin
       o_lemma_ok = 1'b0;
     end
   end

@@ -15,7 +15,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 sdf32: read_slang --ignore-assertions -U SYNTHESIS --top tce_xform_stage_formal -G KIND=0 -G DIST=32 tce_pkg.sv tce_twiddle_pkg.sv tce_xform_pkg.sv tce_rf_2p.sv tce_xform_w8.sv tce_xform_sdf.sv tce_xform_rotate.sv tce_xform_cross.sv tce_xform_models.sv tce_xform_stage_formal.sv

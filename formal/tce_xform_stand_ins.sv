@@ -70,16 +70,16 @@ module tce_xform_cross
   import tce_pkg::*;
   import tce_xform_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_valid,
-    input  elem_tag_t           i_tag,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_valid,
+    input  elem_tag_t              i_tag,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  xword_t              i_data,
+    input  xword_t                 i_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                o_valid,
-    output logic   [WORD_W-1:0] o_pos,
-    output xword_t              o_data
+    output logic                   o_valid,
+    output logic      [WORD_W-1:0] o_pos,
+    output xword_t                 o_data
 );
 
   elem_tag_t tag;

@@ -1,0 +1,19 @@
+# Inverse blocks waiting for their noise result stay at 9 or below, assuming the properties of tce_seq.sby (k-induction, unbounded, N = 64, 1x1 and 2x2)
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc boolector
+
+[script]
+read_slang --ignore-assertions --top tce_mem_banks tce_pkg.sv tce_mem_banks.sv
+read_slang -D SYNTHESIS -D TCE_SEQ_NOISE --top tce_seq_formal tce_pkg.sv tce_seq.sv tce_formal_banks.sv tce_seq_formal.sv
+prep -top tce_seq_formal
+
+[files]
+rtl/tce_pkg.sv
+rtl/tce_mem_banks.sv
+rtl/tce_seq.sv
+formal/tce_formal_banks.sv
+formal/tce_seq_formal.sv

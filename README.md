@@ -79,7 +79,7 @@ Other targets:
 | `make pnr` | the OpenROAD flow to routing for one run of the layout plan (`UNIT=...`), then `syn/report.py` |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
-| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress, the tapdet contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the engine contract |
+| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress and its noise count, the tapdet and engine contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the whole engine |
 | `make coverage` | `make test`, then `make coverage-report` |
 | `make coverage-report` | line and branch coverage of the last `make test`, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
@@ -380,19 +380,24 @@ feature or check not yet built.
   two banks. The output proofs run at N = 64 and two banks. Larger N, more
   links, three or four iterations and the `NUM_BANKS = 1` build are covered
   by simulation alone, including the same properties as concurrent SVA.
-- Of the unit contracts that the sequencer proof assumes, only the tapdet
-  ones are proved. The refill contract bounds (acceptance, feed
+- Of the unit contracts that the sequencer proof assumes, the tapdet and
+  engine ones are proved. The refill contract bounds (acceptance, feed
   gap and excision gap) come from queue depths and the largest waits seen in
-  simulation, and no proof of refill was attempted. The engine contract has
-  a bounded run of 64 cycles from reset only, because `abc pdr` did not
-  decide it in 400 s and the lemmas an induction needs are not written.
+  simulation, and no proof of refill was attempted. The engine contract is
+  proved with every stage replaced by the control model that its own proof
+  checks it against. The real stages and the engine's own logic run together
+  only in the bounded run (`tce_xform_bmc`, N = 64, 64 cycles).
 - The tapdet noise proof assumes that at most 9 inverse blocks wait for their
   noise result, because the divider takes 10 cycles a request and its queue
-  holds 8. The sequencer allows two pending noise results per link and does
-  not bound the total. The rule is expected to hold because a link's next
-  inverse block follows its forward block through the same engine, but that
-  was not checked against the sequencer. Only the queue assertions in
-  simulation cover it.
+  holds 8. `tce_seq_noise` proves the count against the sequencer at the
+  sequencer proof's sizes (at most four links, one or two iterations), where
+  the link records alone keep it at 8 or below. At 4x4 the records allow two
+  pending results on each of 16 links, and the bound rests on an argument
+  from the engine's block rate and the alternation of each link's inverse
+  and forward blocks (at most 7 at N = 64, see "Unit contracts" in the
+  verification document), which no tool checks. No simulation case measures
+  the count. The queue assertions of `tce_tapdet_noise` check the queue in
+  every case.
 - The block exponent proofs cover the units that form each exponent (e_LS,
   e_F and e_X in refill, the engine's output exponent, A(r) in ingest). The
   exponents that the sequencer and refill only carry between units are
