@@ -989,11 +989,13 @@ forward blocks alternate. Over any stretch of the engine output, the inverse
 blocks therefore outnumber the forward blocks by at most the number of links
 whose last block in the stretch is an inverse block. At the end of the
 stretch each such link either holds one of the 8 slots or has had its final
-forward job accepted with the block not yet out. Refill holds at most 8
-accepted blocks in its order queue (an assertion in simulation), and the
-engine holds at most 5 blocks at N = 64 plus the one leaving it
-(``tce_xform_chain_n64``), so B blocks contain at most (B + 22)/2 inverse
-blocks. Take the stretch from the last cycle with no block waiting. At N =
+forward job accepted with the block not yet out. Such blocks sit in refill's
+order queue (at most 8, an assertion in simulation), wait as its one
+scheduled forward feed or its one feed under way (read from the RTL), or are
+in the engine (at most 5 at N = 64 before their first output word, by
+``tce_xform_chain_n64``, and one leaving). That makes at most 24 links, so B
+blocks contain at most (B + 24)/2 inverse blocks. Take the stretch from the
+last cycle with no block waiting. At N =
 64, T cycles hold at most T/8 + 1 blocks, while the divider returns its first
 result within 21 cycles and the next ones every 10 cycles. The difference
 never exceeds 7 for any T, so 9 is not reached, and larger N only spaces the
@@ -1009,7 +1011,8 @@ reorder model starts a block's output 4 cycles after its last column write,
 returns N/8 consecutive words with the tag it took at that write, and is
 busy from that write to the last word. As in the exponent runs, each
 harness reads the RTL without its assertions and a check module asserts the
-harness's results.
+harness's results. All three use k-induction at depth 2 with Bitwuzla, which
+proves them several times faster than Yices.
 
 * ``tce_xform_stages`` has one task per stage: the delay-feedback stage at
   each span (32, 16, 8, 4, 2 and 1, so L is the span plus 1), the lane and
@@ -1214,7 +1217,11 @@ Results
 These times are per proof. ``make formal`` runs ``JOBS`` proofs at a time,
 and in CI the proofs share the two slots with lint and elaboration. All 20
 proofs and the bounded run passed in 3 min 30 s of ``make formal JOBS=2`` on
-a machine shared with other jobs. The ``abc
+a machine shared with other jobs. With the engine and sequencer noise runs
+added, all 27 proofs and the bounded run passed in 9 min 5 s of ``make
+formal JOBS=2`` at a load average of about 20, and the rows of those runs
+come from that run. The older proofs took longer there than below
+(``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s). The ``abc
 pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
 before the claim-order assertion was added, and between 117 s and 157 s with
 it.
@@ -1306,10 +1313,38 @@ it.
      - k-induction, depth 36
      - pass
      - 68 s alone, 88 s in ``make formal``
+   * - ``tce_seq_noise``
+     - k-induction, depth 2
+     - pass
+     - 16 s
+   * - ``tce_xform_stages``, nine tasks
+     - k-induction (Bitwuzla), depth 2
+     - pass
+     - 0 to 13 s a task (span 32)
+   * - ``tce_xform_reorder``, four tasks
+     - k-induction (Bitwuzla), depth 2
+     - pass
+     - 3 to 5 s a task
+   * - ``tce_xform_chain_n64``
+     - k-induction (Bitwuzla), depth 2
+     - pass
+     - 40 s
+   * - ``tce_xform_chain_n128``
+     - k-induction (Bitwuzla), depth 2
+     - pass
+     - 41 s
+   * - ``tce_xform_chain_n256``
+     - k-induction (Bitwuzla), depth 2
+     - pass
+     - 43 s
+   * - ``tce_xform_chain_n512``
+     - k-induction (Bitwuzla), depth 2
+     - pass
+     - 49 s
    * - ``tce_xform_bmc``
      - bounded, ``abc bmc3``, 64 cycles (not a proof)
      - no counterexample within 64 cycles
-     - 43 s
+     - 43 s (89 s in the later run)
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
