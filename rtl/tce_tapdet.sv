@@ -426,6 +426,7 @@ module tce_tapdet
   localparam int NOISE_GAP_MAX = 32;
   localparam int ANTENNA_MAX = 16;
   localparam int ORDER_CHECK = 32;
+  localparam int NOISE_WAITING_MAX = 9;
   int unsigned cycle_r;
   int unsigned block_in_r;
   int unsigned decision_out_r;
@@ -491,6 +492,11 @@ module tce_tapdet
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_antenna_start |-> !antenna_pending_r);
   a_order_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) block_in_r - noise_out_r <= ORDER_CHECK);
+
+  // The noise proof assumes this bound, which the request queue needs
+  a_noise_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_in_r - noise_out_r <= NOISE_WAITING_MAX);
 `endif
 
 endmodule

@@ -396,9 +396,10 @@ feature or check not yet built.
   pending results on each of 16 links, and the bound rests on an argument
   from the engine's block rate and the alternation of each link's inverse
   and forward blocks (at most 7 at N = 64, see "Unit contracts" in the
-  verification document), which no tool checks. No simulation case measures
-  the count. The queue assertions of `tce_tapdet_noise` check the queue in
-  every case.
+  verification document), which no tool checks. The assertion
+  `a_noise_waiting` in `tce_tapdet` checks the bound in every simulation
+  case. It has passed `tb_tapdet`, but the top-level cases have not yet run
+  with it.
 - The block exponent proofs cover the units that form each exponent (e_LS,
   e_F and e_X in refill, the engine's output exponent, A(r) in ingest). The
   exponents that the sequencer and refill only carry between units are
