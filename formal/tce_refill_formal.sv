@@ -1,0 +1,638 @@
+// Formal harness for the refill contracts of the sequencer proof, at N = 64
+//
+// The whole unit runs with free jobs on both channels and free memory data.
+// The LS port, slot and excision reads answer at their fixed latencies and the
+// engine input has no ready, so nothing outside the jobs paces the unit. The
+// unit's own assertions cannot be read with it, so this module only forms the
+// conditions, and the check module assumes and asserts them.
+module tce_refill_formal
+  import tce_pkg::*;
+  import tce_refill_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input cfg_t      i_cfg,
+    input tone_map_t i_tone_map,
+
+    input logic i_ls_job_valid,
+    input job_t i_ls_job,
+    input logic i_fft_job_valid,
+    input job_t i_fft_job,
+
+    input logic                 i_ls_valid,
+    input ls_word_t             i_ls_value,
+    input logic     [LANES-1:0] i_ls_known,
+    input word_t                i_slot_rd0_data,
+    input word_t                i_slot_rd1_data,
+    input word_t                i_slot_rd2_data,
+    input logic     [     63:0] i_exc_rd_data,
+
+    // Choice of the watched block and excision pass
+    input logic i_watch_block,
+    input logic i_watch_fft,
+    input logic i_watch_excise,
+
+    output logic o_inputs_ok,
+    output logic o_checking,
+    output logic o_accept_ok,
+    output logic o_feed_gap_ok,
+    output logic o_feed_order_ok,
+    output logic o_excise_gap_ok,
+    output logic o_excise_order_ok,
+    output logic o_lemma_ok
+);
+
+  localparam int WORDS = 8;
+  localparam int ACCEPT_MAX = 6 * WORDS + 64;
+  localparam int FEED_GAP_MAX = 3 * WORDS + 48;
+  localparam int EXCISE_GAP_MAX = 6 * WORDS + 64;
+  localparam int WAIT_W = 8;
+  localparam int COUNT_W = 4;
+
+  logic                         ls_job_ready;
+  logic                         fft_job_ready;
+  logic                         excise_done;
+  excise_result_t               excise_result;
+  logic                         feed_valid;
+  logic                         feed_first;
+  xform_tag_t                   feed_tag;
+
+  tce_refill u_refill (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .i_tone_map     (i_tone_map),
+      .i_ls_job_valid (i_ls_job_valid),
+      .i_ls_job       (i_ls_job),
+      .o_ls_job_ready (ls_job_ready),
+      .i_fft_job_valid(i_fft_job_valid),
+      .i_fft_job      (i_fft_job),
+      .o_fft_job_ready(fft_job_ready),
+      .o_excise_done  (excise_done),
+      .o_excise_result(excise_result),
+      .o_ls_req       (),
+      .o_ls_ant       (),
+      .o_ls_stream    (),
+      .o_ls_group     (),
+      .i_ls_valid     (i_ls_valid),
+      .i_ls_value     (i_ls_value),
+      .i_ls_known     (i_ls_known),
+      .o_slot_rd0_en  (),
+      .o_slot_rd0_slot(),
+      .o_slot_rd0_addr(),
+      .i_slot_rd0_data(i_slot_rd0_data),
+      .o_slot_rd1_en  (),
+      .o_slot_rd1_slot(),
+      .o_slot_rd1_addr(),
+      .i_slot_rd1_data(i_slot_rd1_data),
+      .o_slot_rd2_en  (),
+      .o_slot_rd2_slot(),
+      .o_slot_rd2_addr(),
+      .i_slot_rd2_data(i_slot_rd2_data),
+      .o_exc_rd_en    (),
+      .o_exc_rd_addr  (),
+      .i_exc_rd_data  (i_exc_rd_data),
+      .o_exc_wr_en    (),
+      .o_exc_wr_addr  (),
+      .o_exc_wr_data  (),
+      .o_feed_valid   (feed_valid),
+      .o_feed_first   (feed_first),
+      .o_feed_data    (),
+      .o_feed_tag     (feed_tag)
+  );
+
+  // Reset in the first cycle, from an arbitrary state
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  assign o_checking = started_r && i_rst_n;
+
+  // Sequencer rules: N = 64 for the whole run, because a bank starts only with
+  // the engine idle, and the LS channel carries excision passes and inverse
+  // feeds only
+  assign o_inputs_ok = (started_r || !i_rst_n) && i_cfg.n_log == 2'd0 &&
+      (!i_ls_job_valid || i_ls_job.kind == JOB_EXCISE || i_ls_job.kind == JOB_IFFT);
+
+  // Handshakes
+  logic ls_accept;
+  logic fft_accept;
+  logic ls_push;
+  logic excise_accept;
+  logic feed_start;
+
+  assign ls_accept = i_ls_job_valid && ls_job_ready;
+  assign fft_accept = i_fft_job_valid && fft_job_ready;
+  assign ls_push = ls_accept && i_ls_job.kind == JOB_IFFT;
+  assign excise_accept = ls_accept && i_ls_job.kind == JOB_EXCISE;
+  assign feed_start = feed_valid && feed_first;
+
+  // Acceptance
+  logic [WAIT_W-1:0] ls_offer_r;
+  logic [WAIT_W-1:0] fft_offer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ls_offer_r  <= '0;
+      fft_offer_r <= '0;
+    end else begin
+      ls_offer_r  <= i_ls_job_valid && !ls_job_ready ? ls_offer_r + 1'b1 : '0;
+      fft_offer_r <= i_fft_job_valid && !fft_job_ready ? fft_offer_r + 1'b1 : '0;
+    end
+  end
+
+  assign o_accept_ok = ls_offer_r < WAIT_W'(ACCEPT_MAX) && fft_offer_r < WAIT_W'(ACCEPT_MAX);
+
+  // Blocks: count, feed gap and order, with one watched block
+  logic [ COUNT_W-1:0] blocks_r;
+  logic [  WAIT_W-1:0] feed_gap_r;
+  logic                block_watch_r;
+  logic [ COUNT_W-1:0] block_ahead_r;
+  logic                block_inverse_r;
+  logic [  LINK_W-1:0] block_link_r;
+  logic                block_watch_ls;
+  logic                block_watch_fft;
+  logic [ COUNT_W-1:0] blocks_before;
+
+  assign block_watch_ls = ls_push && !(fft_accept && i_watch_fft);
+  assign block_watch_fft = fft_accept && !(ls_push && !i_watch_fft);
+  assign blocks_before = blocks_r - COUNT_W'(feed_start);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocks_r <= '0;
+      feed_gap_r <= '0;
+      block_watch_r <= 1'b0;
+      block_ahead_r <= '0;
+      block_inverse_r <= 1'b0;
+      block_link_r <= '0;
+    end else begin
+      blocks_r <= blocks_r + COUNT_W'(ls_push) + COUNT_W'(fft_accept) - COUNT_W'(feed_start);
+      feed_gap_r <= feed_valid || blocks_r == '0 ? '0 : feed_gap_r + 1'b1;
+      if (block_watch_r && feed_start) begin
+        if (block_ahead_r == '0) block_watch_r <= 1'b0;
+        else block_ahead_r <= block_ahead_r - 1'b1;
+      end
+      if (!block_watch_r && i_watch_block && (block_watch_ls || block_watch_fft)) begin
+        block_watch_r <= 1'b1;
+        block_inverse_r <= block_watch_ls;
+        block_link_r <= block_watch_ls ? i_ls_job.link : i_fft_job.link;
+        block_ahead_r <= blocks_before + COUNT_W'(block_watch_fft && ls_push);
+      end
+    end
+  end
+
+  assign o_feed_gap_ok = feed_gap_r < WAIT_W'(FEED_GAP_MAX);
+  assign o_feed_order_ok = (!feed_start || blocks_r != '0) &&
+      (!block_watch_r || block_ahead_r < blocks_r) &&
+      (!block_watch_r || !feed_start || block_ahead_r != '0 ||
+       (feed_tag.inverse == block_inverse_r && feed_tag.link == block_link_r));
+
+  // Excision passes: count, gap and order, with one watched pass
+  logic [COUNT_W-1:0] passes_r;
+  logic [ WAIT_W-1:0] excise_gap_r;
+  logic               pass_watch_r;
+  logic [COUNT_W-1:0] pass_ahead_r;
+  logic [ LINK_W-1:0] pass_link_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passes_r <= '0;
+      excise_gap_r <= '0;
+      pass_watch_r <= 1'b0;
+      pass_ahead_r <= '0;
+      pass_link_r <= '0;
+    end else begin
+      passes_r <= passes_r + COUNT_W'(excise_accept) - COUNT_W'(excise_done);
+      excise_gap_r <= excise_done || passes_r == '0 ? '0 : excise_gap_r + 1'b1;
+      if (pass_watch_r && excise_done) begin
+        if (pass_ahead_r == '0) pass_watch_r <= 1'b0;
+        else pass_ahead_r <= pass_ahead_r - 1'b1;
+      end
+      if (!pass_watch_r && i_watch_excise && excise_accept) begin
+        pass_watch_r <= 1'b1;
+        pass_link_r  <= i_ls_job.link;
+        pass_ahead_r <= passes_r - COUNT_W'(excise_done);
+      end
+    end
+  end
+
+  assign o_excise_gap_ok = excise_gap_r < WAIT_W'(EXCISE_GAP_MAX);
+  assign o_excise_order_ok = (!excise_done || passes_r != '0) && (!pass_watch_r || pass_ahead_r < passes_r) &&
+      (!pass_watch_r || !excise_done || pass_ahead_r != '0 || excise_result.link == pass_link_r);
+
+
+  // Lemmas for the induction. A launched LS job sits in the read and align
+  // pipeline at exactly the places its age since the launch gives, the job
+  // ring, the block order and the forward queue agree, and a scheduled launch
+  // never comes before the reads in progress end.
+  localparam int STAGES = 26;
+  localparam int AGE_W = 6;
+  localparam logic [1:0] PATH_ALL = 2'd0;
+  localparam logic [1:0] PATH_REFILL = 2'd1;
+  localparam logic [1:0] PATH_INTERP = 2'd2;
+  localparam logic [1:0] PATH_EXCISE = 2'd3;
+
+  typedef logic signed [AGE_W+1:0] span_t;
+
+  logic [LS_JOBS-1:0][AGE_W-1:0] age_r;
+  logic [STAGES-1:0] stage_valid;
+  logic [STAGES-1:0] stage_last;
+  logic [STAGES-1:0][ID_W-1:0] stage_id;
+  logic [STAGES-1:0] stage_tagged;
+  logic [STAGES-1:0] stage_excise;
+  logic [STAGES-1:0] stage_interp;
+  logic [STAGES-1:0] stage_pre;
+  logic [STAGES-1:0][4:0] stage_pos;
+  logic [STAGES-1:0][1:0] stage_path;
+  logic [ID_W:0] ring_used;
+  logic [LS_JOBS-1:0] in_ring;
+  logic [3:0] order_ls;
+  logic [2:0] ring_inverse;
+  logic pipe_ok;
+  logic ring_ok;
+  logic order_ok;
+  logic read_ok;
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < LS_JOBS; j++) begin
+      if (!i_rst_n || u_refill.u_jobs.busy_clear[j]) begin
+        age_r[j] <= '0;
+      end else if (u_refill.ls_launch && u_refill.launch_id == ID_W'(j)) begin
+        age_r[j] <= AGE_W'(1);
+      end else if (age_r[j] != '0) begin
+        age_r[j] <= age_r[j] + 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [1:0] job_path(input int j);
+    if (u_refill.u_jobs.record_r[j].excise) return PATH_EXCISE;
+    if (u_refill.u_jobs.record_r[j].interp) return PATH_INTERP;
+    return PATH_REFILL;
+  endfunction
+
+  function automatic span_t job_reads(input int j);
+    return span_t'(WORDS) + span_t'(u_refill.u_jobs.record_r[j].interp);
+  endfunction
+
+  // Position of the last word's result: refill register, ramp output or
+  // excision result
+  function automatic logic [4:0] job_done(input int j);
+    if (u_refill.u_jobs.record_r[j].excise) return 5'd12;
+    if (u_refill.u_jobs.record_r[j].interp) return 5'd19;
+    return 5'd8;
+  endfunction
+
+  always_comb begin
+    stage_valid = '0;
+    stage_last = '0;
+    stage_id = '0;
+    stage_tagged = '0;
+    stage_excise = '0;
+    stage_interp = '0;
+    stage_pre = '0;
+    stage_pos = '0;
+    stage_path = '0;
+
+    // Reads and their tags
+    stage_valid[0] = u_refill.u_reader.read_active_r;
+    stage_id[0] = u_refill.u_reader.read_id_r;
+    stage_last[0] = u_refill.u_reader.read_left_r == 7'd1;
+    for (int k = 1; k <= 4; k++) begin
+      stage_valid[k] = u_refill.u_reader.delay_r[k].valid;
+      stage_last[k] = u_refill.u_reader.delay_r[k].last;
+      stage_id[k] = u_refill.u_reader.delay_r[k].id;
+      stage_tagged[k] = 1'b1;
+      stage_excise[k] = u_refill.u_reader.delay_r[k].excise;
+      stage_interp[k] = u_refill.u_reader.delay_r[k].interp;
+      stage_pre[k] = u_refill.u_reader.delay_r[k].pre;
+      stage_pos[k] = 5'(k);
+    end
+
+    // Alignment
+    stage_valid[5] = u_refill.u_front.capture_tag_r.valid;
+    stage_last[5] = u_refill.u_front.capture_tag_r.last;
+    stage_id[5] = u_refill.u_front.capture_tag_r.id;
+    stage_excise[5] = u_refill.u_front.capture_tag_r.excise;
+    stage_interp[5] = u_refill.u_front.capture_tag_r.interp;
+    stage_pre[5] = u_refill.u_front.capture_tag_r.pre;
+    stage_valid[6] = u_refill.u_front.round_tag_r.valid;
+    stage_last[6] = u_refill.u_front.round_tag_r.last;
+    stage_id[6] = u_refill.u_front.round_tag_r.id;
+    stage_excise[6] = u_refill.u_front.round_tag_r.excise;
+    stage_interp[6] = u_refill.u_front.round_tag_r.interp;
+    stage_pre[6] = u_refill.u_front.round_tag_r.pre;
+    stage_valid[7] = u_refill.u_front.shift_tag_r.valid;
+    stage_last[7] = u_refill.u_front.shift_tag_r.last;
+    stage_id[7] = u_refill.u_front.shift_tag_r.id;
+    stage_excise[7] = u_refill.u_front.shift_tag_r.excise;
+    stage_interp[7] = u_refill.u_front.shift_tag_r.interp;
+    stage_pre[7] = u_refill.u_front.shift_tag_r.pre;
+    for (int k = 5; k <= 7; k++) begin
+      stage_tagged[k] = 1'b1;
+      stage_pos[k] = 5'(k);
+    end
+
+    // Refill feed
+    stage_valid[8] = u_refill.refill_valid_r;
+    stage_last[8] = u_refill.refill_last_r;
+    stage_id[8] = u_refill.refill_id_r;
+    stage_pos[8] = 5'd8;
+    stage_path[8] = PATH_REFILL;
+
+    // Interpolating feed: window, then the ramp stages
+    for (int k = 0; k <= 4; k++) begin
+      stage_valid[9+k] = u_refill.u_interp.window_r[k].valid;
+      stage_last[9+k] = u_refill.u_interp.window_r[k].last;
+      stage_id[9+k] = u_refill.u_interp.window_r[k].id;
+      stage_pre[9+k] = u_refill.u_interp.window_r[k].pre;
+      stage_tagged[9+k] = 1'b1;
+      stage_interp[9+k] = 1'b1;
+      stage_pos[9+k] = 5'(12 - k);
+      stage_path[9+k] = PATH_INTERP;
+    end
+    stage_valid[14] = u_refill.u_interp.near_tag_r.valid;
+    stage_last[14] = u_refill.u_interp.near_tag_r.last;
+    stage_id[14] = u_refill.u_interp.near_tag_r.id;
+    stage_valid[15] = u_refill.u_interp.anchor_tag_r.valid;
+    stage_last[15] = u_refill.u_interp.anchor_tag_r.last;
+    stage_id[15] = u_refill.u_interp.anchor_tag_r.id;
+    stage_valid[16] = u_refill.u_interp.span_tag_r.valid;
+    stage_last[16] = u_refill.u_interp.span_tag_r.last;
+    stage_id[16] = u_refill.u_interp.span_tag_r.id;
+    stage_valid[17] = u_refill.u_interp.recip_tag_r.valid;
+    stage_last[17] = u_refill.u_interp.recip_tag_r.last;
+    stage_id[17] = u_refill.u_interp.recip_tag_r.id;
+    stage_valid[18] = u_refill.u_interp.fraction_tag_r.valid;
+    stage_last[18] = u_refill.u_interp.fraction_tag_r.last;
+    stage_id[18] = u_refill.u_interp.fraction_tag_r.id;
+    stage_valid[19] = u_refill.u_interp.product_tag_r.valid;
+    stage_last[19] = u_refill.u_interp.product_tag_r.last;
+    stage_id[19] = u_refill.u_interp.product_tag_r.id;
+    stage_valid[20] = u_refill.u_interp.out_tag_r.valid;
+    stage_last[20] = u_refill.u_interp.out_tag_r.last;
+    stage_id[20] = u_refill.u_interp.out_tag_r.id;
+    for (int k = 14; k <= 20; k++) begin
+      stage_pos[k] = 5'(k - 1);
+      stage_path[k] = PATH_INTERP;
+    end
+
+    // Excision test
+    stage_valid[21] = u_refill.g_excise.u_excise.diff_tag_r.valid;
+    stage_last[21] = u_refill.g_excise.u_excise.diff_tag_r.last;
+    stage_id[21] = u_refill.g_excise.u_excise.diff_tag_r.id;
+    stage_valid[22] = u_refill.g_excise.u_excise.square_tag_r.valid;
+    stage_last[22] = u_refill.g_excise.u_excise.square_tag_r.last;
+    stage_id[22] = u_refill.g_excise.u_excise.square_tag_r.id;
+    stage_valid[23] = u_refill.g_excise.u_excise.distance_tag_r.valid;
+    stage_last[23] = u_refill.g_excise.u_excise.distance_tag_r.last;
+    stage_id[23] = u_refill.g_excise.u_excise.distance_tag_r.id;
+    stage_valid[24] = u_refill.g_excise.u_excise.test_tag_r.valid;
+    stage_last[24] = u_refill.g_excise.u_excise.test_tag_r.last;
+    stage_id[24] = u_refill.g_excise.u_excise.test_tag_r.id;
+    stage_valid[25] = u_refill.g_excise.u_excise.done_r;
+    stage_last[25] = 1'b1;
+    stage_id[25] = u_refill.g_excise.u_excise.done_id_r;
+    for (int k = 21; k <= 25; k++) begin
+      stage_pos[k] = 5'(k - 13);
+      stage_path[k] = PATH_EXCISE;
+    end
+  end
+
+  // Each stage holds word w = age - 1 - pos of its job, with the flags of w.
+  // The ramp stages drop the group read ahead, and the result register holds
+  // the last word only.
+  function automatic logic word_here(input int k, input int j);
+    span_t word;
+    span_t reads;
+    word = span_t'(age_r[j]) - span_t'(1) - span_t'(stage_pos[k]);
+    reads = job_reads(j);
+    if (stage_path[k] != PATH_ALL && stage_path[k] != job_path(j)) return 1'b0;
+    if (k >= 14 && k <= 20 && word < span_t'(1)) return 1'b0;
+    if (k == 25 && word != reads - span_t'(1)) return 1'b0;
+    return word >= span_t'(0) && word < reads;
+  endfunction
+
+  always_comb begin
+    pipe_ok = 1'b1;
+    for (int k = 0; k < STAGES; k++) begin
+      if (stage_valid[k]) begin
+        pipe_ok &= u_refill.u_jobs.busy_r[stage_id[k]] && u_refill.u_jobs.launched_r[stage_id[k]]
+            && word_here(k, int'(stage_id[k])) && stage_last[k] == (span_t'(age_r[stage_id[k]]) -
+            span_t'(stage_pos[k]) == job_reads(int'(stage_id[k])));
+        if (stage_tagged[k]) begin
+          pipe_ok &= stage_excise[k] == u_refill.u_jobs.record_r[stage_id[k]].excise &&
+              stage_interp[k] == u_refill.u_jobs.record_r[stage_id[k]].interp &&
+              stage_pre[k] == (u_refill.u_jobs.record_r[stage_id[k]].interp &&
+              span_t'(age_r[stage_id[k]]) == span_t'(stage_pos[k]) + span_t'(1));
+        end
+      end
+    end
+    for (int j = 0; j < LS_JOBS; j++) begin
+      if (u_refill.u_jobs.busy_r[j] && u_refill.u_jobs.launched_r[j]) begin
+        for (int k = 0; k < STAGES; k++) begin
+          if (word_here(k, j)) pipe_ok &= stage_valid[k] && stage_id[k] == ID_W'(j);
+        end
+        pipe_ok &= age_r[j] != '0 && span_t'(age_r[j]) <= job_reads(j) + span_t'(job_done(j));
+      end else begin
+        pipe_ok &= age_r[j] == '0;
+      end
+      if (u_refill.u_jobs.busy_r[j]) begin
+        pipe_ok &= !(u_refill.u_jobs.record_r[j].excise && u_refill.u_jobs.record_r[j].interp);
+      end
+    end
+  end
+
+  // Reader against the age of the job being read
+  always_comb begin
+    read_ok = 1'b1;
+    if (u_refill.u_reader.read_active_r) begin
+      read_ok = span_t'(u_refill.u_reader.read_left_r) ==
+          job_reads(int'(u_refill.u_reader.read_id_r)) + span_t'(1) -
+          span_t'(age_r[u_refill.u_reader.read_id_r]) &&
+          u_refill.u_reader.read_pre_r == (u_refill.u_jobs.record_r[u_refill.u_reader.read_id_r].interp
+          && age_r[u_refill.u_reader.read_id_r] == AGE_W'(1));
+    end
+    if (u_refill.ls_pending_r) begin
+      read_ok &= u_refill.ls_reads_left <= 7'(u_refill.ls_wait_r) + 7'd1 &&
+          u_refill.ls_wait_r < 10'd128;
+    end
+    if (u_refill.u_forward.read_active_r) begin
+      read_ok &= u_refill.u_forward.read_left_r != '0 && u_refill.u_forward.read_left_r <= 7'(WORDS);
+    end
+    if (u_refill.fft_pending_r) begin
+      read_ok &= u_refill.fft_reads_left <= 7'(u_refill.fft_wait_r) + 7'd1 &&
+          u_refill.fft_wait_r < 10'd128;
+    end
+  end
+
+  // Job ring: waiting jobs are busy, and only an excision pass that slipped
+  // ahead of a scheduled feed is launched inside it. Such a pass may finish
+  // before the feed launches.
+  assign ring_used = u_refill.u_jobs.ls_tail_r - u_refill.u_jobs.ls_head_r;
+
+  always_comb begin
+    logic [ID_W-1:0] ring_place;
+    ring_ok = ring_used <= (ID_W + 1)'(LS_JOBS);
+    ring_inverse = '0;
+    for (int j = 0; j < LS_JOBS; j++) begin
+      ring_place = ID_W'(j) - u_refill.u_jobs.ls_head_r[ID_W-1:0];
+      in_ring[j] = (ID_W + 1)'(ring_place) < ring_used;
+      if (in_ring[j]) begin
+        if (u_refill.u_jobs.launched_r[j]) begin
+          ring_ok &= ID_W'(j) == u_refill.u_jobs.next_id && u_refill.u_jobs.record_r[j].excise &&
+              u_refill.ls_pending_r;
+        end else begin
+          ring_ok &= u_refill.u_jobs.busy_r[j];
+        end
+        if (!u_refill.u_jobs.record_r[j].excise) ring_inverse = ring_inverse + 1'b1;
+      end else if (u_refill.u_jobs.busy_r[j]) begin
+        ring_ok &= u_refill.u_jobs.launched_r[j];
+      end
+    end
+    if (u_refill.ls_pending_r) begin
+      ring_ok &= u_refill.ls_waiting && !u_refill.head_excise &&
+          !u_refill.u_jobs.launched_r[u_refill.head_id];
+    end
+  end
+
+  // Block order against the waiting jobs of both channels
+  always_comb begin
+    order_ls = '0;
+    for (int k = 0; k < 8; k++) begin
+      if (4'(k) < u_refill.order_count &&
+          !u_refill.order_r[3'(u_refill.order_rd_r[2:0] + 3'(k))]) begin
+        order_ls = order_ls + 1'b1;
+      end
+    end
+  end
+
+  assign order_ok = u_refill.order_count <= 4'd8 &&
+      order_ls + 4'(u_refill.ls_pending_r) == 4'(ring_inverse) &&
+      u_refill.order_count - order_ls + 4'(u_refill.fft_pending_r) ==
+      4'(u_refill.u_forward.queue_count_r) &&
+      u_refill.u_forward.queue_count_r <= 2'd2 &&
+      (u_refill.u_forward.queue_tail_r ^ u_refill.u_forward.queue_head_r) ==
+      u_refill.u_forward.queue_count_r[0];
+
+  // Schedule: a scheduled feed ends no later than the engine input is free,
+  // the engine input is free once the last block given a span ends, and the
+  // waits stay in range. A wait set while the other channel has a feed
+  // scheduled follows from that feed's wait.
+  typedef logic signed [11:0] time_t;
+
+  time_t free_bound;
+  time_t ls_end;
+  time_t fft_end;
+  time_t ls_wait;
+  time_t fft_wait;
+  logic timing_ok;
+  logic tight_ok;
+
+  assign ls_wait = time_t'(u_refill.ls_wait_r);
+  assign fft_wait = time_t'(u_refill.fft_wait_r);
+  assign ls_end = ls_wait + time_t'(WORDS) +
+      (u_refill.head_interp ? time_t'(u_refill.INTERP_LATENCY) : time_t'(u_refill.REFILL_LATENCY));
+  assign fft_end = fft_wait + time_t'(WORDS) + time_t'(u_refill.FORWARD_LATENCY);
+
+  always_comb begin
+    free_bound = time_t'(6);
+    if (u_refill.ls_pending_r && ls_end > free_bound) free_bound = ls_end;
+    if (u_refill.fft_pending_r && fft_end > free_bound) free_bound = fft_end;
+    if (u_refill.u_forward.read_active_r &&
+        time_t'(u_refill.u_forward.read_left_r) + time_t'(5) > free_bound) begin
+      free_bound = time_t'(u_refill.u_forward.read_left_r) + time_t'(5);
+    end
+    for (int j = 0; j < LS_JOBS; j++) begin
+      time_t block_end;
+      block_end = time_t'(WORDS) - time_t'(age_r[j]) + (u_refill.u_jobs.record_r[j].interp ?
+          time_t'(u_refill.INTERP_LATENCY) : time_t'(u_refill.REFILL_LATENCY));
+      if (u_refill.u_jobs.busy_r[j] && u_refill.u_jobs.launched_r[j] &&
+          !u_refill.u_jobs.record_r[j].excise && block_end > free_bound) begin
+        free_bound = block_end;
+      end
+    end
+  end
+
+  // Feed spans of launched inverse feeds, relative to now
+  time_t [LS_JOBS-1:0] block_start;
+  logic [LS_JOBS-1:0] block_live;
+
+  always_comb begin
+    for (int j = 0; j < LS_JOBS; j++) begin
+      block_start[j] = (u_refill.u_jobs.record_r[j].interp ? time_t'(u_refill.INTERP_LATENCY) :
+          time_t'(u_refill.REFILL_LATENCY)) - time_t'(age_r[j]);
+      block_live[j] = u_refill.u_jobs.busy_r[j] && u_refill.u_jobs.launched_r[j] &&
+          !u_refill.u_jobs.record_r[j].excise;
+    end
+  end
+
+  always_comb begin
+    timing_ok = time_t'(u_refill.out_free_r) <= free_bound;
+    for (int i = 0; i < LS_JOBS; i++) begin
+      if (block_live[i]) begin
+        timing_ok &= block_start[i] + time_t'(WORDS) <= time_t'(u_refill.out_free_r) ||
+            block_start[i] + time_t'(WORDS) <= time_t'(2);
+        if (u_refill.ls_pending_r) begin
+          timing_ok &= block_start[i] + time_t'(WORDS) <= ls_end - time_t'(WORDS);
+        end
+        for (int j = 0; j < LS_JOBS; j++) begin
+          if (i != j && block_live[j]) begin
+            timing_ok &= block_start[i] + time_t'(WORDS) <= block_start[j] ||
+                block_start[j] + time_t'(WORDS) <= block_start[i];
+          end
+        end
+      end
+    end
+    if (u_refill.ls_pending_r) timing_ok &= ls_end <= time_t'(u_refill.out_free_r);
+    if (u_refill.fft_pending_r) timing_ok &= fft_end <= time_t'(u_refill.out_free_r);
+  end
+
+  // A wait is set from the engine input's free time or the reads in progress,
+  // so it never exceeds what the other blocks still hold
+  time_t ls_other;
+  time_t fft_other;
+  time_t ls_reads;
+  time_t fft_reads;
+
+  assign ls_reads = time_t'(u_refill.ls_reads_left) - time_t'(1);
+  assign fft_reads = time_t'(u_refill.fft_reads_left) - time_t'(1);
+
+  always_comb begin
+    time_t shared;
+    shared = time_t'(6);
+    if (u_refill.u_forward.read_active_r &&
+        time_t'(u_refill.u_forward.read_left_r) + time_t'(5) > shared) begin
+      shared = time_t'(u_refill.u_forward.read_left_r) + time_t'(5);
+    end
+    for (int j = 0; j < LS_JOBS; j++) begin
+      if (block_live[j] && block_start[j] + time_t'(WORDS) > shared) begin
+        shared = block_start[j] + time_t'(WORDS);
+      end
+    end
+    ls_other = shared;
+    if (u_refill.fft_pending_r && fft_end > ls_other) ls_other = fft_end;
+    fft_other = shared;
+    if (u_refill.ls_pending_r && ls_end > fft_other) fft_other = ls_end;
+  end
+
+  always_comb begin
+    tight_ok = 1'b1;
+    if (u_refill.ls_pending_r) begin
+      tight_ok &= ls_wait <= time_t'(0) || ls_wait <= ls_reads || ls_wait <= ls_other -
+          (u_refill.head_interp ? time_t'(u_refill.INTERP_LATENCY) :
+          time_t'(u_refill.REFILL_LATENCY));
+    end
+    if (u_refill.fft_pending_r) begin
+      tight_ok &= fft_wait <= time_t'(0) || fft_wait <= fft_reads ||
+          fft_wait <= fft_other - time_t'(u_refill.FORWARD_LATENCY);
+    end
+  end
+
+  assign o_lemma_ok = pipe_ok && read_ok && ring_ok && order_ok && timing_ok && tight_ok;
+
+endmodule
