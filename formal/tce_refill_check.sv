@@ -25,7 +25,8 @@ module tce_refill_check
 
   logic inputs_ok;
   logic checking;
-  logic accept_ok;
+  logic accept_ls_ok;
+  logic accept_fft_ok;
   logic feed_gap_ok;
   logic feed_order_ok;
   logic excise_gap_ok;
@@ -53,7 +54,8 @@ module tce_refill_check
       .i_watch_excise (i_watch_excise),
       .o_inputs_ok    (inputs_ok),
       .o_checking     (checking),
-      .o_accept_ok    (accept_ok),
+      .o_accept_ls_ok   (accept_ls_ok),
+      .o_accept_fft_ok  (accept_fft_ok),
       .o_feed_gap_ok    (feed_gap_ok),
       .o_feed_order_ok  (feed_order_ok),
       .o_excise_gap_ok  (excise_gap_ok),
@@ -64,8 +66,11 @@ module tce_refill_check
   always_comb begin
     assume (inputs_ok);
     if (checking) begin
-`ifdef CHECK_ACCEPT
-      assert (accept_ok);
+`ifdef CHECK_ACCEPT_LS
+      assert (accept_ls_ok);
+`endif
+`ifdef CHECK_ACCEPT_FFT
+      assert (accept_fft_ok);
 `endif
 `ifdef CHECK_FEED_GAP
       assert (feed_gap_ok);

@@ -35,7 +35,8 @@ module tce_refill_formal
 
     output logic o_inputs_ok,
     output logic o_checking,
-    output logic o_accept_ok,
+    output logic o_accept_ls_ok,
+    output logic o_accept_fft_ok,
     output logic o_feed_gap_ok,
     output logic o_feed_order_ok,
     output logic o_excise_gap_ok,
@@ -49,6 +50,8 @@ module tce_refill_formal
   localparam int EXCISE_GAP_MAX = 6 * WORDS + 64;
   localparam int WAIT_W = 8;
   localparam int COUNT_W = 4;
+
+  typedef logic signed [11:0] time_t;
 
   logic                         ls_job_ready;
   logic                         fft_job_ready;
@@ -144,7 +147,6 @@ module tce_refill_formal
     end
   end
 
-  assign o_accept_ok = ls_offer_r < WAIT_W'(ACCEPT_MAX) && fft_offer_r < WAIT_W'(ACCEPT_MAX);
 
   // Blocks: count, feed gap and order, with one watched block
   logic [ COUNT_W-1:0] blocks_r;
@@ -523,8 +525,6 @@ module tce_refill_formal
   // the engine input is free once the last block given a span ends, and the
   // waits stay in range. A wait set while the other channel has a feed
   // scheduled follows from that feed's wait.
-  typedef logic signed [11:0] time_t;
-
   time_t free_bound;
   time_t ls_end;
   time_t fft_end;
@@ -593,7 +593,15 @@ module tce_refill_formal
   end
 
   // A wait is set from the engine input's free time or the reads in progress,
-  // so it never exceeds what the other blocks still hold
+  // so it never exceeds what the blocks scheduled before it still hold. We
+  // note which channel was scheduled last.
+  logic later_ls_r;
+
+  always_ff @(posedge i_clk) begin
+    if (u_refill.reserve_ls) later_ls_r <= u_refill.fft_pending_r;
+    else if (u_refill.reserve_fft) later_ls_r <= 1'b0;
+  end
+
   time_t ls_other;
   time_t fft_other;
   time_t ls_reads;
@@ -615,9 +623,9 @@ module tce_refill_formal
       end
     end
     ls_other = shared;
-    if (u_refill.fft_pending_r && fft_end > ls_other) ls_other = fft_end;
+    if (u_refill.fft_pending_r && later_ls_r && fft_end > ls_other) ls_other = fft_end;
     fft_other = shared;
-    if (u_refill.ls_pending_r && ls_end > fft_other) fft_other = ls_end;
+    if (u_refill.ls_pending_r && !later_ls_r && ls_end > fft_other) fft_other = ls_end;
   end
 
   always_comb begin
@@ -632,6 +640,76 @@ module tce_refill_formal
           fft_wait <= fft_other - time_t'(u_refill.FORWARD_LATENCY);
     end
   end
+
+  // Ranking of the oldest LS job, which a new LS job waits for: the cycles it
+  // still holds its record. A launched job is done at a fixed age. A waiting
+  // pass launches once the reads in progress end. A waiting feed first waits
+  // for the forward feeds ahead of it in the block order, each of which
+  // takes its span once the one before it has launched.
+  logic [ID_W-1:0] oldest;
+  time_t oldest_latency;
+  time_t oldest_done;
+  time_t ls_rank;
+  logic [1:0] fft_ahead;
+
+  assign oldest = u_refill.u_jobs.ls_tail_r[ID_W-1:0];
+  assign oldest_latency = u_refill.u_jobs.record_r[oldest].interp ?
+      time_t'(u_refill.INTERP_LATENCY) : time_t'(u_refill.REFILL_LATENCY);
+  assign oldest_done = time_t'(job_reads(int'(oldest))) + time_t'(job_done(int'(oldest)));
+
+  always_comb begin
+    logic seen_ls;
+    fft_ahead = '0;
+    seen_ls = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      if (4'(k) < u_refill.order_count) begin
+        if (!u_refill.order_r[3'(u_refill.order_rd_r[2:0] + 3'(k))]) seen_ls = 1'b1;
+        else if (!seen_ls) fft_ahead = fft_ahead + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    time_t read_end;
+    time_t first_free;
+    time_t fft_reserve;
+    time_t engine_free;
+    time_t own_reserve;
+    time_t start;
+    read_end = time_t'(u_refill.ls_reads_left) - time_t'(1);
+    if (read_end < time_t'(0)) read_end = time_t'(0);
+    fft_reserve = u_refill.fft_pending_r ? fft_wait + time_t'(1) : time_t'(0);
+    first_free = time_t'(u_refill.out_free_r);
+    if (fft_reserve + time_t'(13) > first_free) first_free = fft_reserve + time_t'(13);
+    engine_free = fft_ahead == 2'd0 ? time_t'(u_refill.out_free_r) :
+        first_free + time_t'(WORDS) * time_t'(fft_ahead);
+    own_reserve = fft_ahead == 2'd0 ? time_t'(0) :
+        fft_ahead == 2'd1 ? fft_reserve + time_t'(1) : first_free - time_t'(4);
+    start = engine_free;
+    if (own_reserve + time_t'(1) + oldest_latency > start) begin
+      start = own_reserve + time_t'(1) + oldest_latency;
+    end
+    if (read_end + oldest_latency > start) start = read_end + oldest_latency;
+
+    ls_rank = '0;
+    if (u_refill.u_jobs.busy_r[oldest]) begin
+      if (u_refill.u_jobs.launched_r[oldest]) begin
+        ls_rank = oldest_done - time_t'(age_r[oldest]) + time_t'(1);
+      end else if (u_refill.u_jobs.record_r[oldest].excise) begin
+        ls_rank = read_end + time_t'(1) + oldest_done;
+      end else if (u_refill.ls_pending_r) begin
+        ls_rank = ls_wait + time_t'(1) + oldest_done;
+      end else begin
+        ls_rank = start + time_t'(WORDS) - time_t'(1);
+      end
+    end
+  end
+
+  assign o_accept_ls_ok = ls_offer_r < WAIT_W'(ACCEPT_MAX) &&
+      (u_refill.alive_r || ls_offer_r == '0) &&
+      time_t'(ls_offer_r) + ls_rank < time_t'(ACCEPT_MAX);
+  assign o_accept_fft_ok = fft_offer_r < WAIT_W'(ACCEPT_MAX) &&
+      (u_refill.u_forward.alive_r || fft_offer_r == '0);
 
   assign o_lemma_ok = pipe_ok && read_ok && ring_ok && order_ok && timing_ok && tight_ok;
 
