@@ -705,11 +705,91 @@ module tce_refill_formal
     end
   end
 
+  // Ranking of the oldest forward job, which a new forward job waits for
+  // while the queue is full: the cycles until it launches. Unless it already
+  // has its span, it waits for the LS feeds ahead of it in the block order.
+  // Their schedule is fixed by the ring, so we replay it: a pass launches
+  // once the reads in progress end, and a feed takes its span once the job
+  // before it has launched.
+  time_t fft_rank;
+  logic [2:0] ls_ahead;
+
+  always_comb begin
+    logic seen_fft;
+    ls_ahead = '0;
+    seen_fft = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      if (4'(k) < u_refill.order_count) begin
+        if (u_refill.order_r[3'(u_refill.order_rd_r[2:0] + 3'(k))]) seen_fft = 1'b1;
+        else if (!seen_fft) ls_ahead = ls_ahead + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    time_t head_time;
+    time_t read_free;
+    time_t engine_free;
+    time_t launch;
+    time_t reserve_last;
+    time_t engine_last;
+    time_t latency;
+    logic [2:0] feeds;
+    logic [ID_W-1:0] job;
+    engine_free = time_t'(u_refill.out_free_r);
+    read_free = time_t'(u_refill.ls_reads_left) - time_t'(1);
+    if (read_free < time_t'(0)) read_free = time_t'(0);
+    head_time = time_t'(0);
+    reserve_last = time_t'(0);
+    engine_last = engine_free;
+    feeds = '0;
+    for (int place = 0; place < LS_JOBS; place++) begin
+      job = u_refill.u_jobs.ls_head_r[ID_W-1:0] + ID_W'(place);
+      latency = u_refill.u_jobs.record_r[job].interp ? time_t'(u_refill.INTERP_LATENCY) :
+          time_t'(u_refill.REFILL_LATENCY);
+      if ((ID_W + 1)'(place) < ring_used && feeds < ls_ahead) begin
+        if (place == 0 && u_refill.ls_pending_r) begin
+          launch = ls_wait;
+          read_free = launch + job_reads(int'(job));
+          head_time = launch + time_t'(1);
+        end else if (u_refill.u_jobs.launched_r[job]) begin
+          // slipped pass, already reading
+        end else if (u_refill.u_jobs.record_r[job].excise) begin
+          launch = head_time > read_free ? head_time : read_free;
+          read_free = launch + time_t'(WORDS);
+          head_time = launch + time_t'(1);
+        end else begin
+          reserve_last = head_time;
+          launch = head_time + time_t'(1);
+          if (engine_free - latency > launch) launch = engine_free - latency;
+          if (read_free > launch) launch = read_free;
+          engine_free = launch + latency + time_t'(WORDS);
+          engine_last = engine_free;
+          read_free = launch + job_reads(int'(job));
+          head_time = launch + time_t'(1);
+          feeds = feeds + 1'b1;
+        end
+      end
+    end
+
+    fft_rank = '0;
+    if (u_refill.u_forward.queue_count_r == 2'd2) begin
+      if (u_refill.fft_pending_r) begin
+        fft_rank = fft_wait + time_t'(1);
+      end else begin
+        fft_rank = ls_ahead == '0 ? time_t'(2) : reserve_last + time_t'(3);
+        if (engine_last - time_t'(5) > fft_rank) fft_rank = engine_last - time_t'(5);
+        if (time_t'(u_refill.fft_reads_left) > fft_rank) fft_rank = time_t'(u_refill.fft_reads_left);
+      end
+    end
+  end
+
   assign o_accept_ls_ok = ls_offer_r < WAIT_W'(ACCEPT_MAX) &&
       (u_refill.alive_r || ls_offer_r == '0) &&
       time_t'(ls_offer_r) + ls_rank < time_t'(ACCEPT_MAX);
   assign o_accept_fft_ok = fft_offer_r < WAIT_W'(ACCEPT_MAX) &&
-      (u_refill.u_forward.alive_r || fft_offer_r == '0);
+      (u_refill.u_forward.alive_r || fft_offer_r == '0) &&
+      time_t'(fft_offer_r) + fft_rank < time_t'(ACCEPT_MAX);
 
   assign o_lemma_ok = pipe_ok && read_ok && ring_ok && order_ok && timing_ok && tight_ok;
 

@@ -1,4 +1,4 @@
-# Refill contract of the sequencer proof at N = 64: an LS job is accepted within 6 N/8 + 64 cycles, assuming the tce_refill_lemmas results (k-induction, unbounded)
+# Refill contract of the sequencer proof at N = 64: a job on either channel is accepted within 6 N/8 + 64 cycles, assuming the tce_refill_lemmas results (k-induction, unbounded)
 [options]
 mode prove
 depth 1
@@ -8,7 +8,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions --top tce_refill_formal tce_pkg.sv tce_refill_pkg.sv tce_refill_jobs.sv tce_refill_reader.sv tce_refill_front.sv tce_refill_interp.sv tce_refill_threshold.sv tce_refill_excise.sv tce_refill_forward.sv tce_refill.sv tce_refill_formal.sv
-read_slang -D CHECK_ACCEPT_LS --top tce_refill_check tce_pkg.sv tce_refill_pkg.sv tce_refill_check.sv
+read_slang -D CHECK_ACCEPT_LS -D CHECK_ACCEPT_FFT --top tce_refill_check tce_pkg.sv tce_refill_pkg.sv tce_refill_check.sv
 prep -top tce_refill_check
 flatten
 memory_map
