@@ -199,6 +199,7 @@ module tce_refill_formal
   logic               pass_watch_r;
   logic [COUNT_W-1:0] pass_ahead_r;
   logic [ LINK_W-1:0] pass_link_r;
+  logic [   ID_W-1:0] pass_job_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -207,6 +208,7 @@ module tce_refill_formal
       pass_watch_r <= 1'b0;
       pass_ahead_r <= '0;
       pass_link_r <= '0;
+      pass_job_r <= '0;
     end else begin
       passes_r <= passes_r + COUNT_W'(excise_accept) - COUNT_W'(excise_done);
       excise_gap_r <= excise_done || passes_r == '0 ? '0 : excise_gap_r + 1'b1;
@@ -217,14 +219,12 @@ module tce_refill_formal
       if (!pass_watch_r && i_watch_excise && excise_accept) begin
         pass_watch_r <= 1'b1;
         pass_link_r  <= i_ls_job.link;
+        pass_job_r   <= u_refill.accept_id;
         pass_ahead_r <= passes_r - COUNT_W'(excise_done);
       end
     end
   end
 
-  assign o_excise_gap_ok = excise_gap_r < WAIT_W'(EXCISE_GAP_MAX);
-  assign o_excise_order_ok = (!excise_done || passes_r != '0) && (!pass_watch_r || pass_ahead_r < passes_r) &&
-      (!pass_watch_r || !excise_done || pass_ahead_r != '0 || excise_result.link == pass_link_r);
 
 
   // Lemmas for the induction. A launched LS job sits in the read and align
@@ -783,6 +783,131 @@ module tce_refill_formal
       end
     end
   end
+
+  // Excision passes, in acceptance order: the launched ones by age, then the
+  // waiting ones in ring order. The next result belongs to the oldest. If it
+  // is still waiting, we replay the block order and the ring ahead of it, as
+  // both channels take their spans in that order.
+  time_t pass_next;
+  logic [3:0] pass_count;
+  logic [3:0] pass_older;
+  logic pass_watch_ok;
+
+  function automatic logic pass_before(input int i, input int j);
+    logic [ID_W-1:0] place_i;
+    logic [ID_W-1:0] place_j;
+    place_i = ID_W'(i) - u_refill.u_jobs.ls_head_r[ID_W-1:0];
+    place_j = ID_W'(j) - u_refill.u_jobs.ls_head_r[ID_W-1:0];
+    if (u_refill.u_jobs.launched_r[i] && u_refill.u_jobs.launched_r[j]) return age_r[i] > age_r[j];
+    if (u_refill.u_jobs.launched_r[i]) return 1'b1;
+    if (u_refill.u_jobs.launched_r[j]) return 1'b0;
+    return place_i < place_j;
+  endfunction
+
+  always_comb begin
+    pass_count = '0;
+    pass_older = '0;
+    for (int j = 0; j < LS_JOBS; j++) begin
+      if (u_refill.u_jobs.busy_r[j] && u_refill.u_jobs.record_r[j].excise) begin
+        pass_count = pass_count + 1'b1;
+        if (j != int'(pass_job_r) && pass_before(j, int'(pass_job_r))) pass_older = pass_older + 1'b1;
+      end
+    end
+    pass_watch_ok = !pass_watch_r || (u_refill.u_jobs.busy_r[pass_job_r] &&
+        u_refill.u_jobs.record_r[pass_job_r].excise &&
+        u_refill.u_jobs.record_r[pass_job_r].link == pass_link_r && pass_older == pass_ahead_r);
+  end
+
+  always_comb begin
+    time_t head_time;
+    time_t read_free;
+    time_t engine_free;
+    time_t order_time;
+    time_t fft_free;
+    time_t fft_read_free;
+    time_t reserve;
+    time_t launch;
+    time_t latency;
+    time_t oldest_age;
+    logic found;
+    logic [3:0] entry;
+    logic [ID_W-1:0] job;
+    engine_free = time_t'(u_refill.out_free_r);
+    order_time = time_t'(0);
+    fft_free = u_refill.fft_pending_r ? fft_wait + time_t'(1) : time_t'(0);
+    fft_read_free = u_refill.fft_pending_r ? fft_wait + time_t'(WORDS) :
+        time_t'(u_refill.fft_reads_left) - time_t'(1);
+    read_free = time_t'(u_refill.ls_reads_left) - time_t'(1);
+    if (read_free < time_t'(0)) read_free = time_t'(0);
+    head_time = time_t'(0);
+    entry = '0;
+    found = 1'b0;
+    pass_next = time_t'(0);
+    for (int place = 0; place < LS_JOBS; place++) begin
+      job = u_refill.u_jobs.ls_head_r[ID_W-1:0] + ID_W'(place);
+      latency = u_refill.u_jobs.record_r[job].interp ? time_t'(u_refill.INTERP_LATENCY) :
+          time_t'(u_refill.REFILL_LATENCY);
+      if ((ID_W + 1)'(place) < ring_used && !found) begin
+        if (place == 0 && u_refill.ls_pending_r) begin
+          launch = ls_wait;
+          read_free = launch + job_reads(int'(job));
+          head_time = launch + time_t'(1);
+        end else if (u_refill.u_jobs.launched_r[job]) begin
+          // slipped pass, counted by age below
+        end else if (u_refill.u_jobs.record_r[job].excise) begin
+          launch = head_time > read_free ? head_time : read_free;
+          pass_next = launch + time_t'(WORDS) + time_t'(job_done(int'(job)));
+          found = 1'b1;
+        end else begin
+          // forward feeds ahead of this feed in the block order
+          for (int step = 0; step < 3; step++) begin
+            if (entry < u_refill.order_count &&
+                u_refill.order_r[3'(u_refill.order_rd_r[2:0] + 3'(entry))]) begin
+              reserve = order_time > fft_free ? order_time : fft_free;
+              launch = reserve + time_t'(1);
+              if (engine_free - time_t'(u_refill.FORWARD_LATENCY) > launch) begin
+                launch = engine_free - time_t'(u_refill.FORWARD_LATENCY);
+              end
+              if (fft_read_free > launch) launch = fft_read_free;
+              engine_free = launch + time_t'(u_refill.FORWARD_LATENCY) + time_t'(WORDS);
+              fft_read_free = launch + time_t'(WORDS);
+              fft_free = launch + time_t'(1);
+              order_time = reserve + time_t'(1);
+              entry = entry + 1'b1;
+            end
+          end
+          reserve = order_time > head_time ? order_time : head_time;
+          launch = reserve + time_t'(1);
+          if (engine_free - latency > launch) launch = engine_free - latency;
+          if (read_free > launch) launch = read_free;
+          engine_free = launch + latency + time_t'(WORDS);
+          read_free = launch + job_reads(int'(job));
+          head_time = launch + time_t'(1);
+          order_time = reserve + time_t'(1);
+          entry = entry + 1'b1;
+        end
+      end
+    end
+
+    // A launched pass is older than every waiting one
+    oldest_age = time_t'(0);
+    for (int j = 0; j < LS_JOBS; j++) begin
+      if (u_refill.u_jobs.busy_r[j] && u_refill.u_jobs.launched_r[j] &&
+          u_refill.u_jobs.record_r[j].excise && time_t'(age_r[j]) > oldest_age) begin
+        oldest_age = time_t'(age_r[j]);
+      end
+    end
+    if (oldest_age != time_t'(0)) begin
+      pass_next = time_t'(WORDS) + time_t'(12) - oldest_age;
+    end
+  end
+
+  assign o_excise_gap_ok = excise_gap_r < WAIT_W'(EXCISE_GAP_MAX) &&
+      passes_r == pass_count && (passes_r == '0 ||
+      time_t'(excise_gap_r) + pass_next < time_t'(EXCISE_GAP_MAX));
+  assign o_excise_order_ok = (!excise_done || passes_r != '0) &&
+      (!pass_watch_r || pass_ahead_r < passes_r) && passes_r == pass_count && pass_watch_ok &&
+      (!pass_watch_r || !excise_done || pass_ahead_r != '0 || excise_result.link == pass_link_r);
 
   assign o_accept_ls_ok = ls_offer_r < WAIT_W'(ACCEPT_MAX) &&
       (u_refill.alive_r || ls_offer_r == '0) &&
