@@ -187,7 +187,6 @@ module tce_refill_formal
     end
   end
 
-  assign o_feed_gap_ok = feed_gap_r < WAIT_W'(FEED_GAP_MAX);
   assign o_feed_order_ok = (!feed_start || blocks_r != '0) &&
       (!block_watch_r || block_ahead_r < blocks_r) &&
       (!block_watch_r || !feed_start || block_ahead_r != '0 ||
@@ -243,6 +242,7 @@ module tce_refill_formal
   logic [LS_JOBS-1:0][AGE_W-1:0] age_r;
   logic [STAGES-1:0] stage_valid;
   logic [STAGES-1:0] stage_last;
+  logic [STAGES-1:0] stage_first;
   logic [STAGES-1:0][ID_W-1:0] stage_id;
   logic [STAGES-1:0] stage_tagged;
   logic [STAGES-1:0] stage_excise;
@@ -292,6 +292,7 @@ module tce_refill_formal
   always_comb begin
     stage_valid = '0;
     stage_last = '0;
+    stage_first = '0;
     stage_id = '0;
     stage_tagged = '0;
     stage_excise = '0;
@@ -307,6 +308,7 @@ module tce_refill_formal
     for (int k = 1; k <= 4; k++) begin
       stage_valid[k] = u_refill.u_reader.delay_r[k].valid;
       stage_last[k] = u_refill.u_reader.delay_r[k].last;
+      stage_first[k] = u_refill.u_reader.delay_r[k].first;
       stage_id[k] = u_refill.u_reader.delay_r[k].id;
       stage_tagged[k] = 1'b1;
       stage_excise[k] = u_refill.u_reader.delay_r[k].excise;
@@ -318,18 +320,21 @@ module tce_refill_formal
     // Alignment
     stage_valid[5] = u_refill.u_front.capture_tag_r.valid;
     stage_last[5] = u_refill.u_front.capture_tag_r.last;
+    stage_first[5] = u_refill.u_front.capture_tag_r.first;
     stage_id[5] = u_refill.u_front.capture_tag_r.id;
     stage_excise[5] = u_refill.u_front.capture_tag_r.excise;
     stage_interp[5] = u_refill.u_front.capture_tag_r.interp;
     stage_pre[5] = u_refill.u_front.capture_tag_r.pre;
     stage_valid[6] = u_refill.u_front.round_tag_r.valid;
     stage_last[6] = u_refill.u_front.round_tag_r.last;
+    stage_first[6] = u_refill.u_front.round_tag_r.first;
     stage_id[6] = u_refill.u_front.round_tag_r.id;
     stage_excise[6] = u_refill.u_front.round_tag_r.excise;
     stage_interp[6] = u_refill.u_front.round_tag_r.interp;
     stage_pre[6] = u_refill.u_front.round_tag_r.pre;
     stage_valid[7] = u_refill.u_front.shift_tag_r.valid;
     stage_last[7] = u_refill.u_front.shift_tag_r.last;
+    stage_first[7] = u_refill.u_front.shift_tag_r.first;
     stage_id[7] = u_refill.u_front.shift_tag_r.id;
     stage_excise[7] = u_refill.u_front.shift_tag_r.excise;
     stage_interp[7] = u_refill.u_front.shift_tag_r.interp;
@@ -342,6 +347,7 @@ module tce_refill_formal
     // Refill feed
     stage_valid[8] = u_refill.refill_valid_r;
     stage_last[8] = u_refill.refill_last_r;
+    stage_first[8] = u_refill.refill_first_r;
     stage_id[8] = u_refill.refill_id_r;
     stage_pos[8] = 5'd8;
     stage_path[8] = PATH_REFILL;
@@ -350,6 +356,7 @@ module tce_refill_formal
     for (int k = 0; k <= 4; k++) begin
       stage_valid[9+k] = u_refill.u_interp.window_r[k].valid;
       stage_last[9+k] = u_refill.u_interp.window_r[k].last;
+      stage_first[9+k] = u_refill.u_interp.window_r[k].first;
       stage_id[9+k] = u_refill.u_interp.window_r[k].id;
       stage_pre[9+k] = u_refill.u_interp.window_r[k].pre;
       stage_tagged[9+k] = 1'b1;
@@ -359,24 +366,31 @@ module tce_refill_formal
     end
     stage_valid[14] = u_refill.u_interp.near_tag_r.valid;
     stage_last[14] = u_refill.u_interp.near_tag_r.last;
+    stage_first[14] = u_refill.u_interp.near_tag_r.first;
     stage_id[14] = u_refill.u_interp.near_tag_r.id;
     stage_valid[15] = u_refill.u_interp.anchor_tag_r.valid;
     stage_last[15] = u_refill.u_interp.anchor_tag_r.last;
+    stage_first[15] = u_refill.u_interp.anchor_tag_r.first;
     stage_id[15] = u_refill.u_interp.anchor_tag_r.id;
     stage_valid[16] = u_refill.u_interp.span_tag_r.valid;
     stage_last[16] = u_refill.u_interp.span_tag_r.last;
+    stage_first[16] = u_refill.u_interp.span_tag_r.first;
     stage_id[16] = u_refill.u_interp.span_tag_r.id;
     stage_valid[17] = u_refill.u_interp.recip_tag_r.valid;
     stage_last[17] = u_refill.u_interp.recip_tag_r.last;
+    stage_first[17] = u_refill.u_interp.recip_tag_r.first;
     stage_id[17] = u_refill.u_interp.recip_tag_r.id;
     stage_valid[18] = u_refill.u_interp.fraction_tag_r.valid;
     stage_last[18] = u_refill.u_interp.fraction_tag_r.last;
+    stage_first[18] = u_refill.u_interp.fraction_tag_r.first;
     stage_id[18] = u_refill.u_interp.fraction_tag_r.id;
     stage_valid[19] = u_refill.u_interp.product_tag_r.valid;
     stage_last[19] = u_refill.u_interp.product_tag_r.last;
+    stage_first[19] = u_refill.u_interp.product_tag_r.first;
     stage_id[19] = u_refill.u_interp.product_tag_r.id;
     stage_valid[20] = u_refill.u_interp.out_tag_r.valid;
     stage_last[20] = u_refill.u_interp.out_tag_r.last;
+    stage_first[20] = u_refill.u_interp.out_tag_r.first;
     stage_id[20] = u_refill.u_interp.out_tag_r.id;
     for (int k = 14; k <= 20; k++) begin
       stage_pos[k] = 5'(k - 1);
@@ -386,15 +400,19 @@ module tce_refill_formal
     // Excision test
     stage_valid[21] = u_refill.g_excise.u_excise.diff_tag_r.valid;
     stage_last[21] = u_refill.g_excise.u_excise.diff_tag_r.last;
+    stage_first[21] = u_refill.g_excise.u_excise.diff_tag_r.first;
     stage_id[21] = u_refill.g_excise.u_excise.diff_tag_r.id;
     stage_valid[22] = u_refill.g_excise.u_excise.square_tag_r.valid;
     stage_last[22] = u_refill.g_excise.u_excise.square_tag_r.last;
+    stage_first[22] = u_refill.g_excise.u_excise.square_tag_r.first;
     stage_id[22] = u_refill.g_excise.u_excise.square_tag_r.id;
     stage_valid[23] = u_refill.g_excise.u_excise.distance_tag_r.valid;
     stage_last[23] = u_refill.g_excise.u_excise.distance_tag_r.last;
+    stage_first[23] = u_refill.g_excise.u_excise.distance_tag_r.first;
     stage_id[23] = u_refill.g_excise.u_excise.distance_tag_r.id;
     stage_valid[24] = u_refill.g_excise.u_excise.test_tag_r.valid;
     stage_last[24] = u_refill.g_excise.u_excise.test_tag_r.last;
+    stage_first[24] = u_refill.g_excise.u_excise.test_tag_r.first;
     stage_id[24] = u_refill.g_excise.u_excise.test_tag_r.id;
     stage_valid[25] = u_refill.g_excise.u_excise.done_r;
     stage_last[25] = 1'b1;
@@ -423,6 +441,10 @@ module tce_refill_formal
     pipe_ok = 1'b1;
     for (int k = 0; k < STAGES; k++) begin
       if (stage_valid[k]) begin
+        if (k != 0 && k != 25) begin
+          pipe_ok &= stage_first[k] == (span_t'(age_r[stage_id[k]]) - span_t'(1) -
+              span_t'(stage_pos[k]) == span_t'(u_refill.u_jobs.record_r[stage_id[k]].interp));
+        end
         pipe_ok &= u_refill.u_jobs.busy_r[stage_id[k]] && u_refill.u_jobs.launched_r[stage_id[k]]
             && word_here(k, int'(stage_id[k])) && stage_last[k] == (span_t'(age_r[stage_id[k]]) -
             span_t'(stage_pos[k]) == job_reads(int'(stage_id[k])));
@@ -458,6 +480,10 @@ module tce_refill_formal
           span_t'(age_r[u_refill.u_reader.read_id_r]) &&
           u_refill.u_reader.read_pre_r == (u_refill.u_jobs.record_r[u_refill.u_reader.read_id_r].interp
           && age_r[u_refill.u_reader.read_id_r] == AGE_W'(1));
+    end
+    if (u_refill.u_reader.read_active_r && !u_refill.u_reader.read_pre_r) begin
+      read_ok &= span_t'(u_refill.u_reader.read_group_r) == span_t'(age_r[u_refill.u_reader.read_id_r]) -
+          span_t'(1) - span_t'(u_refill.u_jobs.record_r[u_refill.u_reader.read_id_r].interp);
     end
     if (u_refill.ls_pending_r) begin
       read_ok &= u_refill.ls_reads_left <= 7'(u_refill.ls_wait_r) + 7'd1 &&
@@ -908,6 +934,173 @@ module tce_refill_formal
   assign o_excise_order_ok = (!excise_done || passes_r != '0) &&
       (!pass_watch_r || pass_ahead_r < passes_r) && passes_r == pass_count && pass_watch_ok &&
       (!pass_watch_r || !excise_done || pass_ahead_r != '0 || excise_result.link == pass_link_r);
+
+  // Forward feeds: age since the last launch, and the read and latency
+  // stages it gives, one word per stage from the launch on
+  logic [4:0] forward_age_r;
+  logic [4:0][1:0] forward_stage;
+  logic forward_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forward_age_r <= '0;
+    end else if (u_refill.fft_launch) begin
+      forward_age_r <= 5'd1;
+    end else if (forward_age_r != '0 && forward_age_r != 5'd31) begin
+      forward_age_r <= forward_age_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    forward_stage[0] = {u_refill.u_forward.read_active_r, u_refill.u_forward.read_first_r};
+    forward_stage[1] = {u_refill.u_forward.issue_r.valid, u_refill.u_forward.issue_r.first};
+    forward_stage[2] = {u_refill.u_forward.wait_r.valid, u_refill.u_forward.wait_r.first};
+    forward_stage[3] = {u_refill.u_forward.capture_r.valid, u_refill.u_forward.capture_r.first};
+    forward_stage[4] = {u_refill.u_forward.out_valid_r, u_refill.u_forward.out_first_r};
+    forward_ok = !u_refill.u_forward.read_active_r ||
+        time_t'(u_refill.u_forward.read_left_r) == time_t'(WORDS + 1) - time_t'(forward_age_r);
+    for (int k = 0; k <= 4; k++) begin
+      if (forward_age_r != '0 && time_t'(forward_age_r) - time_t'(1 + k) >= time_t'(0) &&
+          time_t'(forward_age_r) - time_t'(1 + k) < time_t'(WORDS)) begin
+        forward_ok &= forward_stage[k][1] &&
+            forward_stage[k][0] == (time_t'(forward_age_r) == time_t'(1 + k));
+      end else begin
+        forward_ok &= !forward_stage[k][0] && (k != 0 || !forward_stage[k][1]);
+      end
+    end
+    if (u_refill.fft_pending_r) begin
+      forward_ok &= forward_age_r == '0 || time_t'(forward_age_r) + fft_wait >= time_t'(WORDS);
+    end
+  end
+
+  // Spans of the engine input: launched inverse feeds, the last forward feed
+  // and the scheduled feeds of both channels
+  localparam int SPANS = LS_JOBS + 3;
+
+  time_t [SPANS-1:0] span_first;
+  logic [SPANS-1:0] span_live;
+
+  always_comb begin
+    for (int j = 0; j < LS_JOBS; j++) begin
+      span_first[j] = block_start[j];
+      span_live[j] = block_live[j];
+    end
+    span_first[LS_JOBS] = time_t'(u_refill.FORWARD_LATENCY) - time_t'(forward_age_r);
+    span_live[LS_JOBS] = forward_age_r != '0 &&
+        time_t'(forward_age_r) < time_t'(u_refill.FORWARD_LATENCY + WORDS);
+    span_first[LS_JOBS+1] = ls_end - time_t'(WORDS);
+    span_live[LS_JOBS+1] = u_refill.ls_pending_r;
+    span_first[LS_JOBS+2] = fft_end - time_t'(WORDS);
+    span_live[LS_JOBS+2] = u_refill.fft_pending_r;
+  end
+
+  // Feed gap: the cycles until the next block starts on the engine input.
+  // A launched or scheduled block starts at a fixed time, and blocks start
+  // in order, so without one we replay the first entry of the block order.
+  time_t feed_next;
+  logic [3:0] blocks_out;
+  logic feed_ok;
+
+  always_comb begin
+    time_t head_time;
+    time_t read_free;
+    time_t launch;
+    time_t latency;
+    time_t start;
+    logic found;
+    logic [ID_W-1:0] job;
+
+    feed_next = time_t'(1023);
+    blocks_out = u_refill.order_count + 4'(u_refill.ls_pending_r) + 4'(u_refill.fft_pending_r);
+    for (int j = 0; j < LS_JOBS; j++) begin
+      start = block_start[j];
+      if (block_live[j] && start >= time_t'(0)) begin
+        blocks_out = blocks_out + 1'b1;
+        if (start < feed_next) feed_next = start;
+      end
+    end
+    if (forward_age_r != '0 && time_t'(forward_age_r) <= time_t'(u_refill.FORWARD_LATENCY)) begin
+      blocks_out = blocks_out + 1'b1;
+      start = time_t'(u_refill.FORWARD_LATENCY) - time_t'(forward_age_r);
+      if (start < feed_next) feed_next = start;
+    end
+    if (u_refill.ls_pending_r && ls_end - time_t'(WORDS) < feed_next) begin
+      feed_next = ls_end - time_t'(WORDS);
+    end
+    if (u_refill.fft_pending_r && fft_end - time_t'(WORDS) < feed_next) begin
+      feed_next = fft_end - time_t'(WORDS);
+    end
+
+    // First entry of the block order
+    if (feed_next == time_t'(1023) && u_refill.order_count != '0) begin
+      if (u_refill.order_head) begin
+        launch = time_t'(1);
+        if (time_t'(u_refill.out_free_r) - time_t'(u_refill.FORWARD_LATENCY) > launch) begin
+          launch = time_t'(u_refill.out_free_r) - time_t'(u_refill.FORWARD_LATENCY);
+        end
+        if (time_t'(u_refill.fft_reads_left) - time_t'(1) > launch) begin
+          launch = time_t'(u_refill.fft_reads_left) - time_t'(1);
+        end
+        feed_next = launch + time_t'(u_refill.FORWARD_LATENCY);
+      end else begin
+        read_free = time_t'(u_refill.ls_reads_left) - time_t'(1);
+        if (read_free < time_t'(0)) read_free = time_t'(0);
+        head_time = time_t'(0);
+        found = 1'b0;
+        for (int place = 0; place < LS_JOBS; place++) begin
+          job = u_refill.u_jobs.ls_head_r[ID_W-1:0] + ID_W'(place);
+          latency = u_refill.u_jobs.record_r[job].interp ? time_t'(u_refill.INTERP_LATENCY) :
+              time_t'(u_refill.REFILL_LATENCY);
+          if ((ID_W + 1)'(place) < ring_used && !found && !u_refill.u_jobs.launched_r[job]) begin
+            if (u_refill.u_jobs.record_r[job].excise) begin
+              launch = head_time > read_free ? head_time : read_free;
+              read_free = launch + time_t'(WORDS);
+              head_time = launch + time_t'(1);
+            end else begin
+              launch = head_time + time_t'(1);
+              if (time_t'(u_refill.out_free_r) - latency > launch) begin
+                launch = time_t'(u_refill.out_free_r) - latency;
+              end
+              if (read_free > launch) launch = read_free;
+              feed_next = launch + latency;
+              found = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    feed_ok = forward_ok && blocks_out == blocks_r;
+    for (int j = 0; j < LS_JOBS; j++) begin
+      if (block_live[j] && block_start[j] == time_t'(0)) feed_ok &= feed_valid && feed_first;
+    end
+
+    // Spans on the engine input never overlap, and each ends by the free time
+    for (int i = 0; i < SPANS; i++) begin
+      if (span_live[i]) begin
+        feed_ok &= span_first[i] + time_t'(WORDS) <= time_t'(u_refill.out_free_r) ||
+            span_first[i] + time_t'(WORDS) <= time_t'(2);
+        for (int j = i + 1; j < SPANS; j++) begin
+          if (span_live[j]) begin
+            feed_ok &= span_first[i] + time_t'(WORDS) <= span_first[j] ||
+                span_first[j] + time_t'(WORDS) <= span_first[i];
+          end
+        end
+      end
+    end
+    if (forward_age_r == 5'(u_refill.FORWARD_LATENCY)) feed_ok &= feed_valid && feed_first;
+    if (feed_start) begin
+      logic starting;
+      starting = forward_age_r == 5'(u_refill.FORWARD_LATENCY);
+      for (int j = 0; j < LS_JOBS; j++) begin
+        if (block_live[j] && block_start[j] == time_t'(0)) starting = 1'b1;
+      end
+      feed_ok &= starting;
+    end
+    if (blocks_r != '0) feed_ok &= time_t'(feed_gap_r) + feed_next < time_t'(FEED_GAP_MAX);
+  end
+
+  assign o_feed_gap_ok = feed_gap_r < WAIT_W'(FEED_GAP_MAX) && feed_ok;
 
   assign o_accept_ls_ok = ls_offer_r < WAIT_W'(ACCEPT_MAX) &&
       (u_refill.alive_r || ls_offer_r == '0) &&
