@@ -1,4 +1,4 @@
-# Refill contract of the sequencer proof at N = 64: under 3 N/8 + 48 idle feed cycles before a block starts, assuming the tce_refill_lemmas results (k-induction, unbounded)
+# Refill contract of the sequencer proof at N = 64: blocks start in acceptance order, each after under 3 N/8 + 48 idle feed cycles, assuming the tce_refill_lemmas results (k-induction, unbounded)
 [options]
 mode prove
 depth 1
@@ -8,7 +8,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions --top tce_refill_formal tce_pkg.sv tce_refill_pkg.sv tce_refill_jobs.sv tce_refill_reader.sv tce_refill_front.sv tce_refill_interp.sv tce_refill_threshold.sv tce_refill_excise.sv tce_refill_forward.sv tce_refill.sv tce_refill_formal.sv
-read_slang -D CHECK_FEED_GAP --top tce_refill_check tce_pkg.sv tce_refill_pkg.sv tce_refill_check.sv
+read_slang -D CHECK_FEED_GAP -D CHECK_FEED_ORDER --top tce_refill_check tce_pkg.sv tce_refill_pkg.sv tce_refill_check.sv
 prep -top tce_refill_check
 flatten
 memory_map

@@ -158,6 +158,9 @@ module tce_refill_formal
   logic                block_watch_ls;
   logic                block_watch_fft;
   logic [ COUNT_W-1:0] blocks_before;
+  logic [    ID_W-1:0] block_job_r;
+  logic                block_slot_r;
+  logic                block_fired_r;
 
   assign block_watch_ls = ls_push && !(fft_accept && i_watch_fft);
   assign block_watch_fft = fft_accept && !(ls_push && !i_watch_fft);
@@ -174,6 +177,10 @@ module tce_refill_formal
     end else begin
       blocks_r <= blocks_r + COUNT_W'(ls_push) + COUNT_W'(fft_accept) - COUNT_W'(feed_start);
       feed_gap_r <= feed_valid || blocks_r == '0 ? '0 : feed_gap_r + 1'b1;
+      if (block_watch_r && !block_inverse_r && u_refill.fft_launch &&
+          u_refill.u_forward.queue_head_r == block_slot_r) begin
+        block_fired_r <= 1'b1;
+      end
       if (block_watch_r && feed_start) begin
         if (block_ahead_r == '0) block_watch_r <= 1'b0;
         else block_ahead_r <= block_ahead_r - 1'b1;
@@ -182,15 +189,14 @@ module tce_refill_formal
         block_watch_r <= 1'b1;
         block_inverse_r <= block_watch_ls;
         block_link_r <= block_watch_ls ? i_ls_job.link : i_fft_job.link;
+        block_job_r <= u_refill.accept_id;
+        block_slot_r <= u_refill.u_forward.queue_tail_r;
+        block_fired_r <= 1'b0;
         block_ahead_r <= blocks_before + COUNT_W'(block_watch_fft && ls_push);
       end
     end
   end
 
-  assign o_feed_order_ok = (!feed_start || blocks_r != '0) &&
-      (!block_watch_r || block_ahead_r < blocks_r) &&
-      (!block_watch_r || !feed_start || block_ahead_r != '0 ||
-       (feed_tag.inverse == block_inverse_r && feed_tag.link == block_link_r));
 
   // Excision passes: count, gap and order, with one watched pass
   logic [COUNT_W-1:0] passes_r;
@@ -1101,6 +1107,143 @@ module tce_refill_formal
   end
 
   assign o_feed_gap_ok = feed_gap_r < WAIT_W'(FEED_GAP_MAX) && feed_ok;
+
+  // Block order. The blocks not yet started are the launched and scheduled
+  // ones, by start time, then the entries of the block order. The watched
+  // block is a job record, or a forward queue entry until it launches, and
+  // as many blocks are ahead of it as start before it.
+  logic [3:0] watch_ahead;
+  logic watch_ok;
+  logic tag_ok;
+
+  always_comb begin
+    time_t watch_start;
+    logic watch_reserved;
+    logic [3:0] reserved_count;
+    logic [3:0] order_place;
+    logic [3:0] kind_seen;
+    logic [2:0] kind_rank;
+    logic [ID_W-1:0] place_watch;
+    logic [ID_W-1:0] place_other;
+    logic [ID_W-1:0] job;
+    logic in_queue;
+
+    watch_ok = 1'b1;
+    watch_reserved = 1'b0;
+    watch_start = '0;
+    kind_rank = '0;
+
+    if (block_inverse_r) begin
+      job = block_job_r;
+      watch_ok = u_refill.u_jobs.busy_r[job] && !u_refill.u_jobs.record_r[job].excise &&
+          u_refill.u_jobs.record_r[job].link == block_link_r;
+      if (u_refill.u_jobs.launched_r[job]) begin
+        watch_reserved = 1'b1;
+        watch_start = block_start[job];
+      end else if (u_refill.ls_pending_r && job == u_refill.head_id) begin
+        watch_reserved = 1'b1;
+        watch_start = ls_end - time_t'(WORDS);
+      end else begin
+        place_watch = job - u_refill.u_jobs.ls_head_r[ID_W-1:0];
+        for (int j = 0; j < LS_JOBS; j++) begin
+          place_other = ID_W'(j) - u_refill.u_jobs.ls_head_r[ID_W-1:0];
+          if (in_ring[j] && place_other < place_watch && !u_refill.u_jobs.record_r[j].excise &&
+              !u_refill.u_jobs.launched_r[j] &&
+              !(u_refill.ls_pending_r && ID_W'(j) == u_refill.head_id)) begin
+            kind_rank = kind_rank + 1'b1;
+          end
+        end
+      end
+    end else begin
+      in_queue = 2'(block_slot_r ^ u_refill.u_forward.queue_head_r) <
+          u_refill.u_forward.queue_count_r;
+      if (!block_fired_r) begin
+        watch_ok &= in_queue;
+        watch_ok &= u_refill.u_forward.queue_r[block_slot_r].link == block_link_r;
+        if (u_refill.fft_pending_r && block_slot_r == u_refill.u_forward.queue_head_r) begin
+          watch_reserved = 1'b1;
+          watch_start = fft_end - time_t'(WORDS);
+        end else begin
+          kind_rank = 3'(block_slot_r ^ u_refill.u_forward.queue_head_r) -
+              3'(u_refill.fft_pending_r);
+        end
+      end else begin
+        watch_ok = u_refill.u_forward.read_tag_r.link == block_link_r && forward_age_r != '0 &&
+            time_t'(forward_age_r) <= time_t'(u_refill.FORWARD_LATENCY);
+        watch_reserved = 1'b1;
+        watch_start = time_t'(u_refill.FORWARD_LATENCY) - time_t'(forward_age_r);
+      end
+    end
+
+    if (watch_reserved) watch_ok &= watch_start >= time_t'(0);
+
+    // Started blocks are no longer counted
+    reserved_count = '0;
+    watch_ahead = '0;
+    for (int i = 0; i < SPANS; i++) begin
+      if (span_live[i] && span_first[i] >= time_t'(0)) begin
+        reserved_count = reserved_count + 1'b1;
+        if (span_first[i] < watch_start) watch_ahead = watch_ahead + 1'b1;
+      end
+    end
+    if (!watch_reserved) begin
+      order_place = '0;
+      kind_seen = '0;
+      for (int k = 7; k >= 0; k--) begin
+        if (4'(k) < u_refill.order_count &&
+            u_refill.order_r[3'(u_refill.order_rd_r[2:0] + 3'(k))] == !block_inverse_r) begin
+          order_place = 4'(k);
+        end
+      end
+      for (int k = 0; k < 8; k++) begin
+        if (4'(k) < u_refill.order_count &&
+            u_refill.order_r[3'(u_refill.order_rd_r[2:0] + 3'(k))] == !block_inverse_r) begin
+          if (kind_seen == 4'(kind_rank)) order_place = 4'(k);
+          kind_seen = kind_seen + 1'b1;
+        end
+      end
+      watch_ok &= kind_seen > 4'(kind_rank);
+      watch_ahead = reserved_count + order_place;
+    end
+  end
+
+  // Tags of the first word of a block, from the job record or the forward
+  // read that launched it
+  always_comb begin
+    tag_ok = 1'b1;
+    for (int j = 0; j < LS_JOBS; j++) begin
+      if (block_live[j] && block_start[j] == time_t'(0)) begin
+        tag_ok &= feed_tag.inverse && feed_tag.link == u_refill.u_jobs.record_r[j].link;
+      end
+    end
+    if (forward_age_r == 5'(u_refill.FORWARD_LATENCY)) begin
+      tag_ok &= !feed_tag.inverse && feed_tag.link == u_refill.u_forward.read_tag_r.link;
+    end
+    if (forward_age_r != '0 && time_t'(forward_age_r) <= time_t'(2 + WORDS)) begin
+      tag_ok &= !u_refill.u_forward.read_tag_r.inverse;
+      if (time_t'(forward_age_r) >= time_t'(2)) begin
+        tag_ok &= u_refill.u_forward.issue_r.tag.link == u_refill.u_forward.read_tag_r.link &&
+            !u_refill.u_forward.issue_r.tag.inverse;
+      end
+      if (time_t'(forward_age_r) >= time_t'(3)) begin
+        tag_ok &= u_refill.u_forward.wait_r.tag.link == u_refill.u_forward.read_tag_r.link &&
+            !u_refill.u_forward.wait_r.tag.inverse;
+      end
+      if (time_t'(forward_age_r) >= time_t'(4)) begin
+        tag_ok &= u_refill.u_forward.capture_r.tag.link == u_refill.u_forward.read_tag_r.link &&
+            !u_refill.u_forward.capture_r.tag.inverse;
+      end
+      if (time_t'(forward_age_r) >= time_t'(5)) begin
+        tag_ok &= u_refill.u_forward.out_tag_r.link == u_refill.u_forward.read_tag_r.link &&
+            !u_refill.u_forward.out_tag_r.inverse;
+      end
+    end
+  end
+
+  assign o_feed_order_ok = feed_ok && tag_ok && (!feed_start || blocks_r != '0) &&
+      (!block_watch_r || (block_ahead_r < blocks_r && watch_ok && block_ahead_r == watch_ahead)) &&
+      (!block_watch_r || !feed_start || block_ahead_r != '0 ||
+       (feed_tag.inverse == block_inverse_r && feed_tag.link == block_link_r));
 
   assign o_accept_ls_ok = ls_offer_r < WAIT_W'(ACCEPT_MAX) &&
       (u_refill.alive_r || ls_offer_r == '0) &&
