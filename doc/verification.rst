@@ -618,7 +618,7 @@ Formal proofs
 another, and stops at the first one that does not pass. A proof that ends
 undecided fails like a counterexample. Every proof here is unbounded. The
 ``abc pdr`` proofs hold in every reachable state, and the ``smtbmc`` proofs
-are by k-induction, whose depth (2 to 6, and 36 for the tapdet noise run) is
+are by k-induction, whose depth (1 to 6, and 36 for the tapdet noise run) is
 the length of the induction window and not a limit on the cycles covered.
 One run, ``tce_xform_bmc``, is bounded. It checks the engine contract for 64
 cycles after reset and is not a proof of it (see "Unit contracts"). Each harness but the counter
@@ -824,17 +824,17 @@ real units.
    * - ``tce_refill``
      - a job offered on either channel is accepted within
      - 6 N/8 + 64 cycles
-     - none, simulation only
+     - ``tce_refill_accept``, N = 64
    * - ``tce_refill``
      - blocks start in acceptance order, each after at most this many idle
        feed cycles
      - 3 N/8 + 48 cycles
-     - none, simulation only
+     - ``tce_refill_feed``, N = 64
    * - ``tce_refill``
      - excision results in order, each within this many cycles of its
        acceptance or the previous result
      - 6 N/8 + 64 cycles
-     - none, simulation only
+     - ``tce_refill_excise``, N = 64
    * - ``tce_xform``
      - whole blocks in order, the first word after the last input word and
        within this many cycles of the first
@@ -870,10 +870,10 @@ not, antennas with and without known tones, and passes that remove every
 tone. Ingest claims, aborts and queues the other bank freely, which includes
 an abort between two training symbols while a bank processes, and the output
 drains at will. It leaves out other sizes, more than four links, three or
-four iterations, the one-bank build, the contents of jobs and results, and
-the inside of refill and the engine, whose contracts are checked in
-simulation only, and the inside of tapdet, whose contracts are proved apart
-(see "Unit contracts"). The window rule is argued from those contracts, and
+four iterations, the one-bank build, the contents of jobs and results, the
+inside of the engine, whose contract has a bounded run only, and the inside
+of refill and tapdet, whose contracts are proved apart (see "Unit
+contracts"). The window rule is argued from those contracts, and
 ``a_answer_window`` in ``tce_seq`` checks it in every case. The bank proof
 keeps its own abstract bounds (8 cycles for ingest and processing) and counts
 from the claim. ``tce_bank_chain`` carries the unit figures instead. It runs
@@ -987,6 +987,71 @@ delay lines of every delay-feedback stage, including those bypassed at N =
 needs lemmas that tie the delay lines to the blocks in flight, which were not
 written.
 
+The refill contracts are proved on the whole unit at N = 64, the size of
+the sequencer proof. The harness (``formal/tce_refill_formal.sv``) runs
+``tce_refill`` in its default build with free jobs on both channels, a free
+configuration apart from the size, and free data on the LS port, the slot
+ports and the excision state. The memory ports answer at their fixed
+latencies and the engine input has no ready, so nothing in the unit's
+surroundings can hold it up and no fairness assumption is needed. The
+design is reset in the first cycle, and reset may come back at any later
+cycle. The harness assumes two rules of the sequencer:
+
+* N stays at 64 for the whole run, because ``tce_seq`` starts a bank only
+  when the engine is idle;
+* the LS channel carries excision passes and inverse feeds only.
+
+The bounds run to 112 cycles, far beyond the depth at which an induction
+closes, and ``abc pdr`` did not decide the acceptance bound in 21 minutes
+(outside ``make formal``). We prove them by k-induction of depth 1 instead,
+in two steps. ``tce_refill_lemmas`` proves an invariant of the unit on its
+own. The other three runs assume it and give each bound a ranking, which is
+the number of cycles until the awaited event, computed from the unit's
+state. The ranking falls by one in every cycle, so the runs assert that the
+wait counter plus the ranking stays below the bound. The invariant states
+the following:
+
+* Every launched LS job sits in the read, alignment, refill, ramp or
+  excision stages exactly where its age since the launch places each of its
+  words, with the first, last and look-ahead flags of that word, and its
+  record stays busy until the result of its last word.
+* The job ring, the block order and the forward queue agree. The order holds
+  one entry per waiting inverse feed without a span and one per waiting
+  forward job, and only an excision pass that slipped ahead of a scheduled
+  feed is launched while still in the ring.
+* A scheduled launch never comes before the reads in progress end. Every
+  span given on the engine input ends by the free time that the scheduler
+  keeps, that time is the end of the last span given, and a wait is never
+  longer than the spans given before it require.
+
+The rankings follow the scheduler:
+
+* A new LS job waits for the oldest job record. A launched job frees it at a
+  fixed age, a waiting excision pass launches when the reads in progress
+  end, and a waiting inverse feed gets its span after the forward jobs ahead
+  of it in the block order. A new forward job waits for the oldest queue
+  entry, which launches after the LS feeds ahead of it. Their schedule is
+  fixed by the ring, so the ranking replays it.
+* The next excision result belongs to the oldest pass, where passes are
+  ordered by their age and then by their place in the ring. A waiting pass
+  is reached by replaying both channels in block order.
+* The next block start is the earliest start of a launched or scheduled
+  block, or the replayed start of the first entry of the block order. The
+  run also proves that spans never overlap, and it ties the stages of the
+  forward feed to the age of its last launch.
+
+For the order, each run watches one block or pass, chosen freely when it is
+accepted, and shows that the count of those still ahead of it equals the
+number that start or finish before it. The result that ends the watch
+carries the watched link. The lemmas read the unit's registers by
+hierarchical name, so the runs read the RTL without its own assertions, as
+the block exponent runs do, and check the conditions in a separate module
+(``formal/tce_refill_check.sv``). The figures proved are those the sequencer
+proof assumes at N = 64: 112 cycles for acceptance on either channel, 72
+idle feed cycles and 112 cycles between excision results. At N = 128 to 512
+and in the ``EXCISION_EN = 0`` build, the same bounds are checked by the
+contract assertions of ``tce_refill`` in simulation only.
+
 Planted faults show that each run can fail. They are deliberate test bugs,
 each applied to a copy of one file outside the repository.
 
@@ -1015,12 +1080,18 @@ each applied to a copy of one file outside the repository.
    * - engine tag queue read at its write pointer
      - ``tce_xform_bmc``
      - counterexample, a block leaves with another block's tag at cycle 34
-
-The refill contracts have no proof. ``tce_refill`` has seven submodules, two
-job channels with their own queues and a slot schedule on the engine input,
-and its figures come from queue depths and the largest waits seen in
-simulation. A harness needs the sequencer's job rules on both channels and
-lemmas for each queue, and this was not attempted.
+   * - excision result carrying the link of the next job record
+     - ``tce_refill_excise``
+     - unproved: the induction step fails on the order
+   * - forward feed tag taken from the other queue entry
+     - ``tce_refill_feed``
+     - unproved: the induction step fails on the order
+   * - bound of the harness lowered to 25 cycles for LS acceptance, 24 for
+       the feed gap or 40 for the excision gap
+     - ``tce_refill_accept``, ``tce_refill_feed`` or ``tce_refill_excise``,
+       run as a bounded check from reset
+     - counterexample from reset in each, so the waits of the real unit
+       reach these values
 
 Counters and status bits
 ~~~~~~~~~~~~~~~~~~~~~~~~

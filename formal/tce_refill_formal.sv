@@ -3,8 +3,11 @@
 // The whole unit runs with free jobs on both channels and free memory data.
 // The LS port, slot and excision reads answer at their fixed latencies and the
 // engine input has no ready, so nothing outside the jobs paces the unit. The
-// unit's own assertions cannot be read with it, so this module only forms the
-// conditions, and the check module assumes and asserts them.
+// bounds are far too long for a deep induction, so we prove an invariant of
+// the pipeline and the schedule first, and give each bound a ranking that
+// falls by one every cycle. The unit's own assertions cannot be read with it,
+// so this module only forms the conditions, and the check module assumes and
+// asserts them.
 module tce_refill_formal
   import tce_pkg::*;
   import tce_refill_pkg::*;
@@ -53,13 +56,13 @@ module tce_refill_formal
 
   typedef logic signed [11:0] time_t;
 
-  logic                         ls_job_ready;
-  logic                         fft_job_ready;
-  logic                         excise_done;
-  excise_result_t               excise_result;
-  logic                         feed_valid;
-  logic                         feed_first;
-  xform_tag_t                   feed_tag;
+  logic           ls_job_ready;
+  logic           fft_job_ready;
+  logic           excise_done;
+  excise_result_t excise_result;
+  logic           feed_valid;
+  logic           feed_first;
+  xform_tag_t     feed_tag;
 
   tce_refill u_refill (
       .i_clk          (i_clk),
@@ -149,22 +152,22 @@ module tce_refill_formal
 
 
   // Blocks: count, feed gap and order, with one watched block
-  logic [ COUNT_W-1:0] blocks_r;
-  logic [  WAIT_W-1:0] feed_gap_r;
-  logic                block_watch_r;
-  logic [ COUNT_W-1:0] block_ahead_r;
-  logic                block_inverse_r;
-  logic [  LINK_W-1:0] block_link_r;
-  logic                block_watch_ls;
-  logic                block_watch_fft;
-  logic [ COUNT_W-1:0] blocks_before;
-  logic [    ID_W-1:0] block_job_r;
-  logic                block_slot_r;
-  logic                block_fired_r;
+  logic [COUNT_W-1:0] blocks_r;
+  logic [ WAIT_W-1:0] feed_gap_r;
+  logic               block_watch_r;
+  logic [COUNT_W-1:0] block_ahead_r;
+  logic               block_inverse_r;
+  logic [ LINK_W-1:0] block_link_r;
+  logic               block_watch_ls;
+  logic               block_watch_fft;
+  logic [COUNT_W-1:0] blocks_before;
+  logic [   ID_W-1:0] block_job_r;
+  logic               block_slot_r;
+  logic               block_fired_r;
 
-  assign block_watch_ls = ls_push && !(fft_accept && i_watch_fft);
+  assign block_watch_ls  = ls_push && !(fft_accept && i_watch_fft);
   assign block_watch_fft = fft_accept && !(ls_push && !i_watch_fft);
-  assign blocks_before = blocks_r - COUNT_W'(feed_start);
+  assign blocks_before   = blocks_r - COUNT_W'(feed_start);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -175,7 +178,7 @@ module tce_refill_formal
       block_inverse_r <= 1'b0;
       block_link_r <= '0;
     end else begin
-      blocks_r <= blocks_r + COUNT_W'(ls_push) + COUNT_W'(fft_accept) - COUNT_W'(feed_start);
+      blocks_r   <= blocks_r + COUNT_W'(ls_push) + COUNT_W'(fft_accept) - COUNT_W'(feed_start);
       feed_gap_r <= feed_valid || blocks_r == '0 ? '0 : feed_gap_r + 1'b1;
       if (block_watch_r && !block_inverse_r && u_refill.fft_launch &&
           u_refill.u_forward.queue_head_r == block_slot_r) begin
@@ -399,7 +402,7 @@ module tce_refill_formal
     stage_first[20] = u_refill.u_interp.out_tag_r.first;
     stage_id[20] = u_refill.u_interp.out_tag_r.id;
     for (int k = 14; k <= 20; k++) begin
-      stage_pos[k] = 5'(k - 1);
+      stage_pos[k]  = 5'(k - 1);
       stage_path[k] = PATH_INTERP;
     end
 
@@ -424,7 +427,7 @@ module tce_refill_formal
     stage_last[25] = 1'b1;
     stage_id[25] = u_refill.g_excise.u_excise.done_id_r;
     for (int k = 21; k <= 25; k++) begin
-      stage_pos[k] = 5'(k - 13);
+      stage_pos[k]  = 5'(k - 13);
       stage_path[k] = PATH_EXCISE;
     end
   end
@@ -435,7 +438,7 @@ module tce_refill_formal
   function automatic logic word_here(input int k, input int j);
     span_t word;
     span_t reads;
-    word = span_t'(age_r[j]) - span_t'(1) - span_t'(stage_pos[k]);
+    word  = span_t'(age_r[j]) - span_t'(1) - span_t'(stage_pos[k]);
     reads = job_reads(j);
     if (stage_path[k] != PATH_ALL && stage_path[k] != job_path(j)) return 1'b0;
     if (k >= 14 && k <= 20 && word < span_t'(1)) return 1'b0;
@@ -452,8 +455,11 @@ module tce_refill_formal
               span_t'(stage_pos[k]) == span_t'(u_refill.u_jobs.record_r[stage_id[k]].interp));
         end
         pipe_ok &= u_refill.u_jobs.busy_r[stage_id[k]] && u_refill.u_jobs.launched_r[stage_id[k]]
-            && word_here(k, int'(stage_id[k])) && stage_last[k] == (span_t'(age_r[stage_id[k]]) -
-            span_t'(stage_pos[k]) == job_reads(int'(stage_id[k])));
+            && word_here(
+            k, int'(stage_id[k])
+        ) && stage_last[k] == (span_t'(age_r[stage_id[k]]) - span_t'(stage_pos[k]) == job_reads(
+            int'(stage_id[k])
+        ));
         if (stage_tagged[k]) begin
           pipe_ok &= stage_excise[k] == u_refill.u_jobs.record_r[stage_id[k]].excise &&
               stage_interp[k] == u_refill.u_jobs.record_r[stage_id[k]].interp &&
@@ -483,20 +489,22 @@ module tce_refill_formal
     if (u_refill.u_reader.read_active_r) begin
       read_ok = span_t'(u_refill.u_reader.read_left_r) ==
           job_reads(int'(u_refill.u_reader.read_id_r)) + span_t'(1) -
-          span_t'(age_r[u_refill.u_reader.read_id_r]) &&
-          u_refill.u_reader.read_pre_r == (u_refill.u_jobs.record_r[u_refill.u_reader.read_id_r].interp
-          && age_r[u_refill.u_reader.read_id_r] == AGE_W'(1));
+          span_t'(age_r[u_refill.u_reader.read_id_r]) && u_refill.u_reader.read_pre_r ==
+          (u_refill.u_jobs.record_r[u_refill.u_reader.read_id_r].interp &&
+           age_r[u_refill.u_reader.read_id_r] == AGE_W'(1));
     end
     if (u_refill.u_reader.read_active_r && !u_refill.u_reader.read_pre_r) begin
-      read_ok &= span_t'(u_refill.u_reader.read_group_r) == span_t'(age_r[u_refill.u_reader.read_id_r]) -
-          span_t'(1) - span_t'(u_refill.u_jobs.record_r[u_refill.u_reader.read_id_r].interp);
+      read_ok &= span_t'(u_refill.u_reader.read_group_r) ==
+          span_t'(age_r[u_refill.u_reader.read_id_r]) - span_t'(1) -
+          span_t'(u_refill.u_jobs.record_r[u_refill.u_reader.read_id_r].interp);
     end
     if (u_refill.ls_pending_r) begin
       read_ok &= u_refill.ls_reads_left <= 7'(u_refill.ls_wait_r) + 7'd1 &&
           u_refill.ls_wait_r < 10'd128;
     end
     if (u_refill.u_forward.read_active_r) begin
-      read_ok &= u_refill.u_forward.read_left_r != '0 && u_refill.u_forward.read_left_r <= 7'(WORDS);
+      read_ok &= u_refill.u_forward.read_left_r != '0 &&
+          u_refill.u_forward.read_left_r <= 7'(WORDS);
     end
     if (u_refill.fft_pending_r) begin
       read_ok &= u_refill.fft_reads_left <= 7'(u_refill.fft_wait_r) + 7'd1 &&
@@ -562,8 +570,8 @@ module tce_refill_formal
   time_t fft_end;
   time_t ls_wait;
   time_t fft_wait;
-  logic timing_ok;
-  logic tight_ok;
+  logic  timing_ok;
+  logic  tight_ok;
 
   assign ls_wait = time_t'(u_refill.ls_wait_r);
   assign fft_wait = time_t'(u_refill.fft_wait_r);
@@ -592,7 +600,7 @@ module tce_refill_formal
 
   // Feed spans of launched inverse feeds, relative to now
   time_t [LS_JOBS-1:0] block_start;
-  logic [LS_JOBS-1:0] block_live;
+  logic  [LS_JOBS-1:0] block_live;
 
   always_comb begin
     for (int j = 0; j < LS_JOBS; j++) begin
@@ -639,7 +647,7 @@ module tce_refill_formal
   time_t ls_reads;
   time_t fft_reads;
 
-  assign ls_reads = time_t'(u_refill.ls_reads_left) - time_t'(1);
+  assign ls_reads  = time_t'(u_refill.ls_reads_left) - time_t'(1);
   assign fft_reads = time_t'(u_refill.fft_reads_left) - time_t'(1);
 
   always_comb begin
@@ -692,10 +700,10 @@ module tce_refill_formal
   always_comb begin
     logic seen_ls;
     fft_ahead = '0;
-    seen_ls = 1'b0;
+    seen_ls   = 1'b0;
     for (int k = 0; k < 8; k++) begin
       if (4'(k) < u_refill.order_count) begin
-        if (!u_refill.order_r[3'(u_refill.order_rd_r[2:0] + 3'(k))]) seen_ls = 1'b1;
+        if (!u_refill.order_r[3'(u_refill.order_rd_r[2:0]+3'(k))]) seen_ls = 1'b1;
         else if (!seen_ls) fft_ahead = fft_ahead + 1'b1;
       end
     end
@@ -711,7 +719,7 @@ module tce_refill_formal
     read_end = time_t'(u_refill.ls_reads_left) - time_t'(1);
     if (read_end < time_t'(0)) read_end = time_t'(0);
     fft_reserve = u_refill.fft_pending_r ? fft_wait + time_t'(1) : time_t'(0);
-    first_free = time_t'(u_refill.out_free_r);
+    first_free  = time_t'(u_refill.out_free_r);
     if (fft_reserve + time_t'(13) > first_free) first_free = fft_reserve + time_t'(13);
     engine_free = fft_ahead == 2'd0 ? time_t'(u_refill.out_free_r) :
         first_free + time_t'(WORDS) * time_t'(fft_ahead);
@@ -752,7 +760,7 @@ module tce_refill_formal
     seen_fft = 1'b0;
     for (int k = 0; k < 8; k++) begin
       if (4'(k) < u_refill.order_count) begin
-        if (u_refill.order_r[3'(u_refill.order_rd_r[2:0] + 3'(k))]) seen_fft = 1'b1;
+        if (u_refill.order_r[3'(u_refill.order_rd_r[2:0]+3'(k))]) seen_fft = 1'b1;
         else if (!seen_fft) ls_ahead = ls_ahead + 1'b1;
       end
     end
@@ -769,7 +777,7 @@ module tce_refill_formal
     logic [2:0] feeds;
     logic [ID_W-1:0] job;
     engine_free = time_t'(u_refill.out_free_r);
-    read_free = time_t'(u_refill.ls_reads_left) - time_t'(1);
+    read_free   = time_t'(u_refill.ls_reads_left) - time_t'(1);
     if (read_free < time_t'(0)) read_free = time_t'(0);
     head_time = time_t'(0);
     reserve_last = time_t'(0);
@@ -811,7 +819,8 @@ module tce_refill_formal
       end else begin
         fft_rank = ls_ahead == '0 ? time_t'(2) : reserve_last + time_t'(3);
         if (engine_last - time_t'(5) > fft_rank) fft_rank = engine_last - time_t'(5);
-        if (time_t'(u_refill.fft_reads_left) > fft_rank) fft_rank = time_t'(u_refill.fft_reads_left);
+        if (time_t'(u_refill.fft_reads_left) > fft_rank)
+          fft_rank = time_t'(u_refill.fft_reads_left);
       end
     end
   end
@@ -842,7 +851,8 @@ module tce_refill_formal
     for (int j = 0; j < LS_JOBS; j++) begin
       if (u_refill.u_jobs.busy_r[j] && u_refill.u_jobs.record_r[j].excise) begin
         pass_count = pass_count + 1'b1;
-        if (j != int'(pass_job_r) && pass_before(j, int'(pass_job_r))) pass_older = pass_older + 1'b1;
+        if (j != int'(pass_job_r) && pass_before(j, int'(pass_job_r)))
+          pass_older = pass_older + 1'b1;
       end
     end
     pass_watch_ok = !pass_watch_r || (u_refill.u_jobs.busy_r[pass_job_r] &&
@@ -896,7 +906,7 @@ module tce_refill_formal
             if (entry < u_refill.order_count &&
                 u_refill.order_r[3'(u_refill.order_rd_r[2:0] + 3'(entry))]) begin
               reserve = order_time > fft_free ? order_time : fft_free;
-              launch = reserve + time_t'(1);
+              launch  = reserve + time_t'(1);
               if (engine_free - time_t'(u_refill.FORWARD_LATENCY) > launch) begin
                 launch = engine_free - time_t'(u_refill.FORWARD_LATENCY);
               end
@@ -909,7 +919,7 @@ module tce_refill_formal
             end
           end
           reserve = order_time > head_time ? order_time : head_time;
-          launch = reserve + time_t'(1);
+          launch  = reserve + time_t'(1);
           if (engine_free - latency > launch) launch = engine_free - latency;
           if (read_free > launch) launch = read_free;
           engine_free = launch + latency + time_t'(WORDS);
@@ -984,12 +994,12 @@ module tce_refill_formal
   localparam int SPANS = LS_JOBS + 3;
 
   time_t [SPANS-1:0] span_first;
-  logic [SPANS-1:0] span_live;
+  logic  [SPANS-1:0] span_live;
 
   always_comb begin
     for (int j = 0; j < LS_JOBS; j++) begin
       span_first[j] = block_start[j];
-      span_live[j] = block_live[j];
+      span_live[j]  = block_live[j];
     end
     span_first[LS_JOBS] = time_t'(u_refill.FORWARD_LATENCY) - time_t'(forward_age_r);
     span_live[LS_JOBS] = forward_age_r != '0 &&
@@ -1016,7 +1026,7 @@ module tce_refill_formal
     logic found;
     logic [ID_W-1:0] job;
 
-    feed_next = time_t'(1023);
+    feed_next  = time_t'(1023);
     blocks_out = u_refill.order_count + 4'(u_refill.ls_pending_r) + 4'(u_refill.fft_pending_r);
     for (int j = 0; j < LS_JOBS; j++) begin
       start = block_start[j];
@@ -1188,7 +1198,7 @@ module tce_refill_formal
     end
     if (!watch_reserved) begin
       order_place = '0;
-      kind_seen = '0;
+      kind_seen   = '0;
       for (int k = 7; k >= 0; k--) begin
         if (4'(k) < u_refill.order_count &&
             u_refill.order_r[3'(u_refill.order_rd_r[2:0] + 3'(k))] == !block_inverse_r) begin

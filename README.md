@@ -79,7 +79,7 @@ Other targets:
 | `make pnr` | the OpenROAD flow to routing for one run of the layout plan (`UNIT=...`), then `syn/report.py` |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
-| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress, the tapdet contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the engine contract |
+| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress, the refill and tapdet contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the engine contract |
 | `make coverage` | `make test`, then `make coverage-report` |
 | `make coverage-report` | line and branch coverage of the last `make test`, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
@@ -380,12 +380,13 @@ feature or check not yet built.
   two banks. The output proofs run at N = 64 and two banks. Larger N, more
   links, three or four iterations and the `NUM_BANKS = 1` build are covered
   by simulation alone, including the same properties as concurrent SVA.
-- Of the unit contracts that the sequencer proof assumes, only the tapdet
-  ones are proved. The refill contract bounds (acceptance, feed
-  gap and excision gap) come from queue depths and the largest waits seen in
-  simulation, and no proof of refill was attempted. The engine contract has
-  a bounded run of 64 cycles from reset only, because `abc pdr` did not
-  decide it in 400 s and the lemmas an induction needs are not written.
+- Of the unit contracts that the sequencer proof assumes, the engine
+  contract has a bounded run of 64 cycles from reset only, because `abc pdr`
+  did not decide it in 400 s and the lemmas an induction needs are not
+  written. The refill contracts are proved at N = 64 only, which is the size
+  of the sequencer proof, and for the default build. At N = 128 to 512 and in
+  the `EXCISION_EN = 0` build their bounds are checked by the assertions in
+  simulation alone.
 - The tapdet noise proof assumes that at most 9 inverse blocks wait for their
   noise result, because the divider takes 10 cycles a request and its queue
   holds 8. The sequencer allows two pending noise results per link and does
