@@ -1202,10 +1202,12 @@ Results
 ~~~~~~~
 
 These times are per proof. ``make formal`` runs ``JOBS`` proofs at a time,
-and in CI the proofs share the two slots with lint and elaboration. All 20
-proofs and the bounded run passed in 3 min 30 s of ``make formal JOBS=2`` on
-a machine shared with other jobs. The ``abc
-pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
+and in CI the proofs share the two slots with lint and elaboration. All 24
+proofs and the bounded run passed in 7 min 29 s of ``make formal JOBS=2`` on
+a machine shared with other jobs (load average about 13 on 8 cores), and the
+times below are from that run. Before the four refill runs were added, the
+20 proofs and the bounded run took 3 min 30 s. The ``abc pdr`` times vary
+with the load. ``tce_ingest`` took 79 s in an earlier run
 before the claim-order assertion was added, and between 117 s and 157 s with
 it.
 
@@ -1280,6 +1282,22 @@ it.
      - k-induction, depth 2
      - pass
      - under 1 s
+   * - ``tce_refill_lemmas``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 80 s
+   * - ``tce_refill_accept``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 74 s
+   * - ``tce_refill_feed``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 103 s
+   * - ``tce_refill_excise``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 111 s
    * - ``tce_xform_exp``
      - k-induction, depth 3
      - pass
