@@ -561,10 +561,9 @@ module tce_refill_formal
       (u_refill.u_forward.queue_tail_r ^ u_refill.u_forward.queue_head_r) ==
       u_refill.u_forward.queue_count_r[0];
 
-  // Schedule: a scheduled feed ends no later than the engine input is free,
-  // the engine input is free once the last block given a span ends, and the
-  // waits stay in range. A wait set while the other channel has a feed
-  // scheduled follows from that feed's wait.
+  // Schedule: every span given ends by the time the engine input is free,
+  // that time is the end of the last span given, and the spans of launched
+  // inverse feeds never overlap
   time_t free_bound;
   time_t ls_end;
   time_t fft_end;
