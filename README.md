@@ -79,7 +79,7 @@ Other targets:
 | `make pnr` | the OpenROAD flow to routing for one run of the layout plan (`UNIT=...`), then `syn/report.py` |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
-| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress and its noise count, the tapdet and engine contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the whole engine |
+| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress and its noise count, the refill, tapdet and engine contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the whole engine |
 | `make coverage` | `make test`, then `make coverage-report` |
 | `make coverage-report` | line and branch coverage of the last `make test`, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
@@ -96,7 +96,7 @@ proofs and 85 test runs.
 
 | Step | Wall time | Make target |
 | --- | --- | --- |
-| Formal proofs, lint and elaboration, two at a time (before the tapdet, engine and sequencer noise runs were added; `make formal` alone with them took 9 min 5 s at a load average of about 20) | 2 min 49 s | `make ci` (first step) |
+| Formal proofs, lint and elaboration, two at a time (before the tapdet, engine, sequencer noise and refill contract runs were added) | 2 min 49 s | `make ci` (first step) |
 | Catching tests of the mutant table on the unchanged tree | 1 min 43 s | `make mutants` |
 | 30 mutant rows, two at a time, with the eqy proof of M23 | 6 min 45 s | `make mutants` |
 | Every test, built with coverage | 4 min 5 s | `make test` |
@@ -205,7 +205,7 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), see known issues | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership and progress with the unit figures, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 27 proofs and the bounded run pass in 9 min 5 s at `JOBS=2` (load average about 20) | `make formal` |
+| Formal proofs: bank ownership and progress with the unit figures, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at N = 64 (job acceptance on both channels, feed gap and block order, excision gap and order), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 31 proofs and the bounded run pass in FORMAL_TIME at `JOBS=2` | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order with their tags, latency 2 N/8 + 32), every N, each stage and the reorder buffer against its model and the engine with the models | proved, unbounded | first word exactly 33, 53, 86 and 151 cycles after the first input word at N = 64, 128, 256 and 512 | `make formal` (`tce_xform_stages`, `tce_xform_reorder`, `tce_xform_chain_n64` to `tce_xform_chain_n512`) |
 | Whole engine with its real stages, N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
@@ -402,10 +402,11 @@ feature or check not yet built.
   two banks. The output proofs run at N = 64 and two banks. Larger N, more
   links, three or four iterations and the `NUM_BANKS = 1` build are covered
   by simulation alone, including the same properties as concurrent SVA.
-- Of the unit contracts that the sequencer proof assumes, the tapdet and
-  engine ones are proved. The refill contract bounds (acceptance, feed
-  gap and excision gap) come from queue depths and the largest waits seen in
-  simulation, and no proof of refill was attempted. The engine contract is
+- Of the unit contracts that the sequencer proof assumes, the refill,
+  tapdet and engine ones are proved. The refill contracts are proved at
+  N = 64 only, which is the size of the sequencer proof, and for the default
+  build. At N = 128 to 512 and in the `EXCISION_EN = 0` build their bounds
+  are checked by the assertions in simulation alone. The engine contract is
   proved with every stage replaced by the control model that its own proof
   checks it against. The real stages and the engine's own logic run together
   only in the bounded run (`tce_xform_bmc`, N = 64, 64 cycles).
