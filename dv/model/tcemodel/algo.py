@@ -21,6 +21,7 @@ class Config:
     out_scale: int = 0
     beta: int = 0x600
     long_ratio: int = 0x18
+    gamma: int = fixed.GAMMA_RESET
     sigma2_floor: tuple = (0, 0)
     idle_limit: int = 0
     cover: int = 0x6CA0
@@ -273,8 +274,14 @@ def estimate_packet(cfg, yi, yq, erase, excision_en=True, double=False):
     rot_i, rot_q = _rotated(cfg, yi, yq)
     links = []
 
+    # jammed tones join the erased ones before iteration 1
+    known_all = np.array([known_tones(cfg, erase, r) for r in range(cfg.nrx)])
+    gamma = cfg.gamma if excision_en else 0
+    jammed, _ = fixed.detect(yi[:, :cfg.nrx], yq[:, :cfg.nrx], known_all, cfg.nsym, gamma)
+    flagged = [int(jammed[r].sum()) if r < cfg.nrx else 0 for r in range(4)]
+
     for r in range(cfg.nrx):
-        known = known_tones(cfg, erase, r)
+        known = known_all[r] & ~jammed[r]
         amax = int(max(np.abs(rot_i[:, r]).max(), np.abs(rot_q[:, r]).max()))
         e_ls = fixed.ls_exponent(amax)
         for s in range(cfg.nss):
@@ -317,4 +324,4 @@ def estimate_packet(cfg, yi, yq, erase, excision_en=True, double=False):
     if not double:
         out_sat = int(sum(int((link["out_saturated"] & used).sum()) for link in links))
     return dict(links=links, noise=noise, saturated=saturated, erased=erased,
-                used=int(used.sum()), out_saturated=out_sat)
+                used=int(used.sum()), out_saturated=out_sat, flagged=flagged, jammed=jammed)

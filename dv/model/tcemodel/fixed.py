@@ -467,6 +467,53 @@ def excise(ls_vi, ls_vq, e_ls, w_i, w_q, e_w, known, beta, level):
     return np.asarray(known, dtype=bool) & (distance > excision_threshold(beta, level, e_x))
 
 
+# Interference detector
+
+CENSOR_RATIO = 4
+GAMMA_RESET = 0
+TONE_POWER_W = 26
+LAST_SUM_W = 33
+KEPT_SUM_W = 35
+
+
+def tone_power(yi, yq, nsym):
+    """S per antenna and tone, summed over the training symbols, shape (4, N)."""
+    yi = np.asarray(yi, dtype=np.int64)[:nsym]
+    yq = np.asarray(yq, dtype=np.int64)[:nsym]
+    return (yi * yi + yq * yq).sum(axis=0)
+
+
+def detect(yi, yq, known, nsym, gamma):
+    """Tones whose received power marks them as jammed, per antenna.
+
+    known has shape (4, N) and holds the tones that are used and erased in no
+    symbol. Returns the flags (4, N) and, per antenna, the figures the
+    hardware forms: the last symbol's sum, the kept count and the kept sum.
+    """
+    known = np.asarray(known, dtype=bool)
+    flags = np.zeros(known.shape, dtype=bool)
+    figures = []
+    if gamma == 0:
+        return flags, figures
+    power = tone_power(yi, yq, nsym)
+    last = tone_power(np.asarray(yi)[nsym - 1:nsym], np.asarray(yq)[nsym - 1:nsym], 1)
+    for r in range(known.shape[0]):
+        count = int(known[r].sum())
+        last_sum = int(last[r][known[r]].sum())
+        assert int(power[r].max()) < 1 << TONE_POWER_W and last_sum < 1 << LAST_SUM_W
+
+        # censored mean, without the tones above four times the first mean
+        kept = known[r] & (power[r] * count <= CENSOR_RATIO * nsym * last_sum)
+        kept_count = int(kept.sum())
+        kept_sum = int(power[r][kept].sum())
+        assert kept_sum < 1 << KEPT_SUM_W
+
+        flags[r] = known[r] & (power[r] * kept_count > gamma * kept_sum)
+        figures.append(dict(count=count, last_sum=last_sum, kept_count=kept_count,
+                            kept_sum=kept_sum))
+    return flags, figures
+
+
 # Antenna noise and output
 
 def antenna_noise(sigma2_list, no_tones_list, nsym, nss, out_scale):

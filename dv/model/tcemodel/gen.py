@@ -238,7 +238,7 @@ class Generator:
         for name, (pos, mask) in fields1.items():
             if name in step:
                 cfg1 = (cfg1 & ~(mask << pos)) | ((int(step[name]) & mask) << pos)
-        fields2 = dict(beta=(0, 0xFFFF), long_ratio=(16, 0xFF))
+        fields2 = dict(beta=(0, 0xFFFF), long_ratio=(16, 0xFF), gamma=(24, 0xFF))
         for name, (pos, mask) in fields2.items():
             if name in step:
                 cfg2 = (cfg2 & ~(mask << pos)) | ((int(step[name]) & mask) << pos)

@@ -26,7 +26,7 @@ IRQ_STRAY = 16
 SHADOW = {
     0x010: (0x00033337, 0x00023330),
     0x014: (0x003FFFFF, 0x00000100),
-    0x018: (0x00FFFFFF, 0x00180600),
+    0x018: (0xFFFFFFFF, 0x00180600 | fixed.GAMMA_RESET << 24),
     0x01C: (0x00FFFFFF, 0x00000000),
     0x020: (0x0000FFFF, 0x00000000),
     0x024: (0x0000FFFF, 0x00006CA0),
@@ -53,7 +53,7 @@ def config_from_registers(regs):
         n_log=cfg0 & 3, cp_eighth=bool(cfg0 >> 2 & 1), nrx=(cfg0 >> 4 & 3) + 1,
         nss=(cfg0 >> 8 & 3) + 1, nsym=(cfg0 >> 12 & 3) + 1, niter=(cfg0 >> 16 & 3) + 1,
         precursor=cfg1 & 0xFF, lmin=cfg1 >> 8 & 0xFF, out_scale=scale,
-        beta=cfg2 & 0xFFFF, long_ratio=cfg2 >> 16 & 0xFF,
+        beta=cfg2 & 0xFFFF, long_ratio=cfg2 >> 16 & 0xFF, gamma=cfg2 >> 24 & 0xFF,
         sigma2_floor=fixed.float_from_bits(regs[0x01C]), idle_limit=regs[0x020] & 0xFFFF,
         cover=regs[0x024] & 0xFFFF,
         tone_map=[regs[0x100 + 4 * w] for w in range(16)],
@@ -334,6 +334,7 @@ def header_words(packet):
     beat1 = 0
     for a in range(cfg.nrx):
         beat1 |= fixed.float_to_bits(result["noise"][a]) << (32 * a)
+        beat1 |= min(result["flagged"][a], 0xFF) << (32 * a + 24)
     records = []
     for link in result["links"]:
         records.append(link["taps"] | link["flags"] << 8 | link["excised"] << 12)

@@ -193,6 +193,50 @@ def check_tapdet(tally):
     tally.check(res["taps"] == 3 and res["flags"] == fixed.FLAG_NOISE_ONLY, "tapdet noise only")
 
 
+def check_detector(tally, rng):
+    size = 64
+    known = np.zeros((1, size), dtype=bool)
+    known[0, 1:53] = True
+    yi = np.full((4, 1, size), 100, dtype=np.int64)
+    yq = np.zeros((4, 1, size), dtype=np.int64)
+    yi[:, 0, [5, 20, 40]] = 1000
+    flags, figures = fixed.detect(yi, yq, known, 4, 12)
+    tally.check(list(np.flatnonzero(flags[0])) == [5, 20, 40], "detector flags the strong tones")
+    tally.check(figures[0]["kept_count"] == 49 and figures[0]["kept_sum"] == 49 * 40000,
+                "detector censored sum")
+    flags, _ = fixed.detect(yi, yq, known, 4, 0)
+    tally.check(not flags.any(), "detector off at GAMMA = 0")
+
+    # A zero last symbol censors every tone, and an empty kept set flags nothing.
+    yi[3] = 0
+    flags, figures = fixed.detect(yi, yq, known, 4, 12)
+    tally.check(figures[0]["kept_count"] == 0 and not flags.any(), "detector with no kept tone")
+
+    # Kept tones of zero power flag every other tone but never every known tone.
+    yi = np.zeros((1, 1, size), dtype=np.int64)
+    yi[0, 0, 7] = 50
+    flags, figures = fixed.detect(yi, yq[:1], known, 1, 1)
+    tally.check(list(np.flatnonzero(flags[0])) == [7] and figures[0]["kept_sum"] == 0,
+                "detector with a zero kept sum")
+
+    # Rails on every sample fit the sums, and random powers never flag every known tone.
+    rails = np.full((4, 4, 512), -2048, dtype=np.int64)
+    full = np.ones((4, 512), dtype=bool)
+    flags, figures = fixed.detect(rails, rails, full, 4, 255)
+    tally.check(not flags.any() and figures[0]["kept_count"] == 512, "detector at the rails")
+    emptied = 0
+    for _ in range(200):
+        nsym = int(rng.integers(1, 5))
+        gamma = int(rng.integers(1, 256))
+        scale = rng.choice([1, 10, 300, 2047], size=(nsym, 4, 64))
+        yi = np.rint(rng.standard_normal((nsym, 4, 64)) * scale).clip(-2048, 2047).astype(np.int64)
+        yq = np.rint(rng.standard_normal((nsym, 4, 64)) * scale).clip(-2048, 2047).astype(np.int64)
+        known = rng.random((4, 64)) < rng.random()
+        flags, _ = fixed.detect(yi, yq, known, nsym, gamma)
+        emptied += int(np.sum(known.any(axis=1) & ~(known & ~flags).any(axis=1)))
+    tally.check(emptied == 0, "detector leaves a known tone on every antenna")
+
+
 def main():
     tally = Tally()
     rng = np.random.default_rng(20261220)
@@ -203,6 +247,7 @@ def main():
     check_interpolation(tally)
     check_noise(tally, rng)
     check_tapdet(tally)
+    check_detector(tally, rng)
     print("%d passed, %d failed" % (tally.passed, tally.failed))
     return 1 if tally.failed else 0
 
