@@ -1,4 +1,4 @@
-"""Acceptance runs on the RTL: accuracy, tap count and interference."""
+"""Acceptance runs on the RTL, or on the bit-accurate model alone: accuracy, tap count and interference."""
 
 import argparse
 import math
@@ -60,6 +60,10 @@ CLOSING = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed(?:, \d+ skippe
 WATCHDOG = re.compile(r"watchdog fired", re.IGNORECASE)
 
 
+# what produced the figures, the RTL or the model alone
+SOURCE = ["RTL"]
+
+
 class RunError(Exception):
     pass
 
@@ -95,15 +99,18 @@ def point_seed(seed, point, *extra):
     return [seed, point.n_log, point.taps, int(round(point.snr * 10))] + list(extra)
 
 
-def generate(point, seed, folder):
+def generate(point, seed, folder, gamma=None):
     """Writes script and expected files; returns truth and double-model data per packet."""
     training = stim.random_training(np.random.default_rng(point_seed(seed, point)))
     case = dict(seed=seed, builds=["default"])
     generator = AcceptGenerator(case, "default")
+    registers = dict(REGISTERS)
+    if gamma is not None:
+        registers["gamma"] = gamma
     generator.run([
         dict(op="reset"),
         dict(op="sink", percent=100),
-        dict(op="config", n_log=point.n_log, tone_map="standard", training=training, **REGISTERS),
+        dict(op="config", n_log=point.n_log, tone_map="standard", training=training, **registers),
     ])
     cfg = block_model.config_from_registers(generator.block.active)
     registers = {name: generator.block.active[addr] for name, addr in REGISTER_WORDS}
@@ -127,6 +134,7 @@ def generate(point, seed, folder):
             truth=truth.reshape(LINKS, cfg.size),
             double=np.array([link["response"] for link in double["links"]]),
             double_taps=[int(link["taps"]) for link in double["links"]],
+            jammed=double["jammed"],
             tones=tones))
         generator.run([dict(op="packet", samples=(yi, yq, erase), label="%s %d" % (point.name, index))])
 
@@ -193,6 +201,7 @@ def decode(beats, used, size, sequence):
         record = beats[2 + link // 4][2] >> (32 * (link % 4)) & 0xFFFFFFFF
         taps.append(record & 0xFF)
         excised.append(record >> 12 & 0x3FF)
+    flagged = [beats[1][2] >> (32 * antenna + 24) & 0xFF for antenna in range(NRX)]
 
     response = np.zeros((LINKS, size), dtype=complex)
     data = beats[HEADER_BEATS:]
@@ -205,7 +214,7 @@ def decode(beats, used, size, sequence):
             for lane in range(4):
                 word = tdata >> (32 * lane)
                 response[4 * j + lane, tone] = complex(signed16(word), signed16(word >> 16))
-    return taps, excised, response
+    return taps, excised, flagged, response
 
 
 # Simulation
@@ -279,14 +288,18 @@ def run_point(task):
     started = time.time()
     result = dict(point=point, error=None)
     try:
-        cfg, used, records, registers = generate(point, options["seed"], folder)
-        watchdog = 200000 + 50000 * point.packets
-        closing, code = simulate(Path(options["binary"]), folder, options["seed"], watchdog,
-                                 options["timeout"])
-        received = read_dump(folder / "dump.txt")
+        cfg, used, records, registers = generate(point, options["seed"], folder, options["gamma"])
+        expected = read_dump(folder / "expected.txt")
+        if options["binary"] is None:
+            # model alone: the bit-accurate model's packets stand for the RTL's
+            closing, code, received = None, 0, expected
+        else:
+            watchdog = 200000 + 50000 * point.packets
+            closing, code = simulate(Path(options["binary"]), folder, options["seed"], watchdog,
+                                     options["timeout"])
+            received = read_dump(folder / "dump.txt")
         if len(received) != point.packets:
             raise RunError("received %d packets, expected %d" % (len(received), point.packets))
-        expected = read_dump(folder / "expected.txt")
     except RunError as error:
         result["error"] = str(error)
         return result
@@ -298,14 +311,24 @@ def run_point(task):
     excised = []
     mismatched_packets = 0
     taps = []
+    detector = dict(flagged=0, false=0, missed=0, interferer=0, antennas=0, header=0)
     for index, (beats, record) in enumerate(zip(received, records)):
         if beats != expected[index]:
             mismatched_packets += 1
         try:
-            rtl_taps, rtl_excised, response = decode(beats, used, cfg.size, index)
+            rtl_taps, rtl_excised, rtl_flagged, response = decode(beats, used, cfg.size, index)
         except RunError as error:
             result["error"] = str(error)
             return result
+        jammed = record["jammed"]
+        interferer = np.zeros(cfg.size, dtype=bool)
+        interferer[record["tones"]] = True
+        detector["antennas"] += NRX
+        detector["flagged"] += int(jammed.sum())
+        detector["false"] += int((jammed & ~interferer).sum())
+        detector["missed"] += int((~jammed & interferer).sum())
+        detector["interferer"] += NRX * len(record["tones"])
+        detector["header"] += int(sum(rtl_flagged))
         truth = record["truth"][:, used]
         rtl_error += float(np.sum(np.abs(response[:, used] - truth) ** 2))
         double_error += float(np.sum(np.abs(record["double"][:, used] - truth) ** 2))
@@ -315,7 +338,7 @@ def run_point(task):
             taps.append((index * LINKS + link, rtl_taps[link], record["double_taps"][link]))
 
     result.update(rtl=rtl_error / power, double=double_error / power, taps=taps,
-                  excised=excised, registers=registers, checks=closing, exit=code, mismatched=mismatched_packets,
+                  excised=excised, detector=detector, registers=registers, checks=closing, exit=code, mismatched=mismatched_packets,
                   seconds=time.time() - started)
     return result
 
@@ -335,8 +358,9 @@ def describe(point):
 
 def accuracy_table(results):
     """Prints one row per point; returns (difference, point) per completed point."""
-    print("Accuracy: NMSE of the RTL output and of the double-precision model against the true channel")
-    print("%5s %7s %5s %8s %10s %10s %8s  %s" % ("SNR", "profile", "N", "channels", "RTL dB",
+    print("Accuracy: NMSE of the %s output and of the double-precision model against the true channel"
+          % SOURCE[0])
+    print("%5s %7s %5s %8s %10s %10s %8s  %s" % ("SNR", "profile", "N", "channels", SOURCE[0] + " dB",
                                                    "double dB", "diff", "checks"))
     figures = []
     for result in results:
@@ -347,17 +371,18 @@ def accuracy_table(results):
             continue
         rtl, double = db(result["rtl"]), db(result["double"])
         figures.append((rtl - double, point))
-        passed, failed = result["checks"]
-        print("%5g %7d %5d %8d %10.2f %10.2f %+8.2f  %d passed, %d failed" % (
+        checks = "%d passed, %d failed" % result["checks"] if result["checks"] else "model alone"
+        print("%5g %7d %5d %8d %10.2f %10.2f %+8.2f  %s" % (
             point.snr, point.taps, point.size, point.packets * LINKS, rtl, double, rtl - double,
-            passed, failed))
+            checks))
     print()
     return figures
 
 
 def tap_table(results):
     """Prints agreement per point and every miss; returns (share, point) per point."""
-    print("Tap count: RTL against the double-precision model, SNR of %g dB and above" % TAP_SNR_FROM)
+    print("Tap count: %s against the double-precision model, SNR of %g dB and above"
+          % (SOURCE[0], TAP_SNR_FROM))
     print("%5s %7s %5s %8s %8s %8s" % ("SNR", "profile", "N", "trials", "agree", "share"))
     figures = []
     misses = []
@@ -373,8 +398,8 @@ def tap_table(results):
         print("%5g %7d %5d %8d %8d %7.1f%%" % (point.snr, point.taps, point.size, trials, agree,
                                                100.0 * agree / trials))
     for point, channel, rtl, double in misses:
-        print("  miss: profile %d taps, N = %d, %g dB, channel %d: RTL L = %d, double L = %d"
-              % (point.taps, point.size, point.snr, channel, rtl, double))
+        print("  miss: profile %d taps, N = %d, %g dB, channel %d: %s L = %d, double L = %d"
+              % (point.taps, point.size, point.snr, channel, SOURCE[0], rtl, double))
     print()
     return figures
 
@@ -403,16 +428,39 @@ def interference_table(clean, jammed):
             point.snr, point.size, point.tones, channels, db(reference["rtl"]), db(result["rtl"]),
             degradation, double_degradation, sum(result["excised"]) / channels,
             sum(reference["excised"]) / channels))
-    print("  degrad.: RTL NMSE with the interferer less the RTL NMSE without it")
+    print("  degrad.: %s NMSE with the interferer less the same without it" % SOURCE[0])
     print("  double: the same difference for the double-precision model")
-    print("  excised, clean: tones excised per link with and without the interferer (RTL header)")
+    print("  excised, clean: tones excised per link with and without the interferer (%s header)"
+          % SOURCE[0])
     print()
     return figures
 
 
+def detector_table(results):
+    """Prints the detector's flags per point, from the model's flags and the header counts."""
+    print("Interference detector: flagged tones per antenna, interferer tones missed, "
+          "clean tones flagged")
+    print("%5s %5s %6s %8s %9s %8s %8s %8s" % ("N", "SNR", "tones", "antennas", "flagged", "missed",
+                                              "false", "header"))
+    for result in sorted(results, key=lambda r: (r["point"].size, r["point"].snr, r["point"].tones,
+                                                 r["point"].taps)):
+        point = result["point"]
+        if result["error"]:
+            continue
+        figures = result["detector"]
+        print("%5d %5g %6d %8d %9.3f %8d %8d %8s" % (
+            point.size, point.snr, point.tones, figures["antennas"],
+            figures["flagged"] / figures["antennas"], figures["missed"], figures["false"],
+            "agrees" if figures["header"] == figures["flagged"] else "differs"))
+    print("  missed: interferer tones not flagged, over every antenna; false: other tones flagged")
+    print("  header: the header counts of the %s output against the model's flags" % SOURCE[0])
+    print()
+
+
 def excision_table(results):
     """Prints the tones excised per link on clean channels, per size and SNR."""
-    print("Excisions without an interferer: tones excised per link (RTL header), mean and largest")
+    print("Excisions without an interferer: tones excised per link (%s header), mean and largest"
+          % SOURCE[0])
     print("%5s %5s %13s %13s %13s %13s %9s" % ("N", "SNR", "5 taps", "8 taps", "12 taps", "all",
                                                "links > 0"))
     rows = {}
@@ -505,6 +553,9 @@ def main(argv=None):
     parser.add_argument("--build-dir", default="build/accept")
     parser.add_argument("--sim", help="use this testbench binary instead of building one")
     parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of one run, seconds")
+    parser.add_argument("--model", action="store_true",
+                        help="take the bit-accurate model's output instead of the RTL's, no build")
+    parser.add_argument("--gamma", type=int, help="GAMMA for every run instead of its reset value")
     parser.add_argument("--interference-snrs", default="all",
                         help="comma-separated SNR points of the interference run, or 'all'")
     args = parser.parse_args(argv)
@@ -522,21 +573,26 @@ def main(argv=None):
     run_dir = build_dir / "runs"
     started = time.time()
 
-    print("Acceptance runs on the RTL: 4x4, four symbols, %d iterations, standard tone map, "
-          "random training, sink always ready" % NITER)
+    if args.model:
+        SOURCE[0] = "model"
+    print("Acceptance runs on the %s: 4x4, four symbols, %d iterations, standard tone map, "
+          "random training, sink always ready"
+          % ("bit-accurate model alone" if args.model else "RTL", NITER))
     print("%d packets of %d links per point (%d channels), seed %d, %d jobs"
           % (packets, LINKS, packets * LINKS, args.seed, args.jobs))
     print()
 
-    try:
-        binary = Path(args.sim).resolve() if args.sim else build_bench(build_dir, args.jobs, 3600)
-    except RunError as error:
-        print("accept: %s" % error)
-        print("accept: no figure was measured")
-        return 1
-    if not binary.is_file():
-        print("accept: %s is missing" % binary)
-        return 1
+    binary = None
+    if not args.model:
+        try:
+            binary = Path(args.sim).resolve() if args.sim else build_bench(build_dir, args.jobs, 3600)
+        except RunError as error:
+            print("accept: %s" % error)
+            print("accept: no figure was measured")
+            return 1
+        if not binary.is_file():
+            print("accept: %s is missing" % binary)
+            return 1
 
     accuracy_points = [Point(n_log, taps, snr, 0, packets)
                        for n_log in SIZES for taps in PROFILE_TAPS for snr in SNRS]
@@ -546,7 +602,8 @@ def main(argv=None):
     jammed_points = [Point(n_log, INTERFERENCE_PROFILE, snr, tones, packets)
                      for n_log in SIZES for snr in jam_snrs for tones in INTERFERER_TONES]
 
-    options = dict(run_dir=str(run_dir), seed=args.seed, binary=str(binary), timeout=args.timeout)
+    options = dict(run_dir=str(run_dir), seed=args.seed, binary=str(binary) if binary else None,
+                   timeout=args.timeout, gamma=args.gamma)
     points = accuracy_points + extra_clean + jammed_points
     with multiprocessing.Pool(args.jobs) as pool:
         results = {}
@@ -563,12 +620,16 @@ def main(argv=None):
     tap_figures = tap_table(accuracy)
     interference_figures = interference_table(clean, [results[p] for p in jammed_points])
     excision_table(accuracy + [results[p] for p in extra_clean])
+    detector_table(list(results.values()))
 
     incomplete = [r for r in results.values() if r["error"]]
-    mismatched = [r for r in results.values() if not r["error"] and (r["checks"][1] or r["mismatched"])]
+    mismatched = [r for r in results.values()
+                  if not r["error"] and r["checks"] and (r["checks"][1] or r["mismatched"])]
     summary(accuracy_figures, tap_figures, interference_figures, incomplete)
     same_settings = settings(results.values())
-    if mismatched:
+    if args.model:
+        print("bit-exact: not checked, the model's output stands for the RTL's")
+    elif mismatched:
         names = sorted(r["point"].name for r in mismatched)
         print("bit-exact: %d of %d completed runs differ from the model (%s)"
               % (len(mismatched), len(results) - len(incomplete), ", ".join(names)))
