@@ -470,7 +470,7 @@ def excise(ls_vi, ls_vq, e_ls, w_i, w_q, e_w, known, beta, level):
 # Interference detector
 
 CENSOR_RATIO = 4
-GAMMA_RESET = 0
+GAMMA_RESET = 12
 TONE_POWER_W = 26
 LAST_SUM_W = 33
 KEPT_SUM_W = 35
