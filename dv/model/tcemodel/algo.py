@@ -277,7 +277,9 @@ def estimate_packet(cfg, yi, yq, erase, excision_en=True, double=False):
     # jammed tones join the erased ones before iteration 1
     known_all = np.array([known_tones(cfg, erase, r) for r in range(cfg.nrx)])
     gamma = cfg.gamma if excision_en else 0
-    jammed, _ = fixed.detect(yi[:, :cfg.nrx], yq[:, :cfg.nrx], known_all, cfg.nsym, gamma)
+    rx = slice(0, cfg.nrx)
+    jammed, _ = fixed.detect(yi[:, rx], yq[:, rx], np.asarray(erase)[:, rx], cfg.used(), cfg.nsym,
+                             gamma)
     flagged = [int(jammed[r].sum()) if r < cfg.nrx else 0 for r in range(4)]
 
     for r in range(cfg.nrx):

@@ -472,7 +472,7 @@ def excise(ls_vi, ls_vq, e_ls, w_i, w_q, e_w, known, beta, level):
 CENSOR_RATIO = 4
 GAMMA_RESET = 12
 TONE_POWER_W = 26
-LAST_SUM_W = 33
+SAMPLE_SUM_W = 35
 KEPT_SUM_W = 35
 
 
@@ -483,33 +483,39 @@ def tone_power(yi, yq, nsym):
     return (yi * yi + yq * yq).sum(axis=0)
 
 
-def detect(yi, yq, known, nsym, gamma):
+def detect(yi, yq, erase, used, nsym, gamma):
     """Tones whose received power marks them as jammed, per antenna.
 
-    known has shape (4, N) and holds the tones that are used and erased in no
-    symbol. Returns the flags (4, N) and, per antenna, the figures the
-    hardware forms: the last symbol's sum, the kept count and the kept sum.
+    yi, yq and erase hold the antennas to test, shape (Nsym, antennas, N).
+    Returns the flags (antennas, N) and, per antenna, the figures the
+    hardware forms: the sample sum and count, and the kept count and sum.
     """
-    known = np.asarray(known, dtype=bool)
-    flags = np.zeros(known.shape, dtype=bool)
+    yi = np.asarray(yi, dtype=np.int64)[:nsym]
+    yq = np.asarray(yq, dtype=np.int64)[:nsym]
+    erase = np.asarray(erase, dtype=bool)[:nsym]
+    used = np.asarray(used, dtype=bool)
+    antennas = yi.shape[1]
+    flags = np.zeros((antennas, len(used)), dtype=bool)
     figures = []
     if gamma == 0:
         return flags, figures
-    power = tone_power(yi, yq, nsym)
-    last = tone_power(np.asarray(yi)[nsym - 1:nsym], np.asarray(yq)[nsym - 1:nsym], 1)
-    for r in range(known.shape[0]):
-        count = int(known[r].sum())
-        last_sum = int(last[r][known[r]].sum())
-        assert int(power[r].max()) < 1 << TONE_POWER_W and last_sum < 1 << LAST_SUM_W
+    sample = yi * yi + yq * yq
+    counted = used[None, None, :] & ~erase
+    power = sample.sum(axis=0)
+    known = used[None, :] & ~erase.any(axis=0)
+    for r in range(antennas):
+        samples = int(counted[:, r].sum())
+        sample_sum = int(sample[:, r][counted[:, r]].sum())
+        assert int(power[r].max()) < 1 << TONE_POWER_W and sample_sum < 1 << SAMPLE_SUM_W
 
-        # censored mean, without the tones above four times the first mean
-        kept = known[r] & (power[r] * count <= CENSOR_RATIO * nsym * last_sum)
+        # censored mean, without the tones above four times the mean
+        kept = known[r] & (power[r] * samples <= CENSOR_RATIO * nsym * sample_sum)
         kept_count = int(kept.sum())
         kept_sum = int(power[r][kept].sum())
         assert kept_sum < 1 << KEPT_SUM_W
 
         flags[r] = known[r] & (power[r] * kept_count > gamma * kept_sum)
-        figures.append(dict(count=count, last_sum=last_sum, kept_count=kept_count,
+        figures.append(dict(samples=samples, sample_sum=sample_sum, kept_count=kept_count,
                             kept_sum=kept_sum))
     return flags, figures
 

@@ -195,34 +195,46 @@ def check_tapdet(tally):
 
 def check_detector(tally, rng):
     size = 64
-    known = np.zeros((1, size), dtype=bool)
-    known[0, 1:53] = True
+    used = np.zeros(size, dtype=bool)
+    used[1:53] = True
     yi = np.full((4, 1, size), 100, dtype=np.int64)
     yq = np.zeros((4, 1, size), dtype=np.int64)
+    clear = np.zeros((4, 1, size), dtype=bool)
     yi[:, 0, [5, 20, 40]] = 1000
-    flags, figures = fixed.detect(yi, yq, known, 4, 12)
+    flags, figures = fixed.detect(yi, yq, clear, used, 4, 12)
     tally.check(list(np.flatnonzero(flags[0])) == [5, 20, 40], "detector flags the strong tones")
-    tally.check(figures[0]["kept_count"] == 49 and figures[0]["kept_sum"] == 49 * 40000,
-                "detector censored sum")
-    flags, _ = fixed.detect(yi, yq, known, 4, 0)
+    tally.check(figures[0]["kept_count"] == 49 and figures[0]["kept_sum"] == 49 * 40000
+                and figures[0]["samples"] == 208, "detector censored sum")
+    flags, _ = fixed.detect(yi, yq, clear, used, 4, 0)
     tally.check(not flags.any(), "detector off at GAMMA = 0")
 
-    # A zero last symbol censors every tone, and an empty kept set flags nothing.
-    yi[3] = 0
-    flags, figures = fixed.detect(yi, yq, known, 4, 12)
+    # An erased sample leaves its tone unflagged and out of every sum.
+    erase = clear.copy()
+    erase[2, 0, 20] = True
+    flags, figures = fixed.detect(yi, yq, erase, used, 4, 12)
+    tally.check(list(np.flatnonzero(flags[0])) == [5, 40] and figures[0]["samples"] == 207
+                and figures[0]["sample_sum"] == 4 * (49 * 10000 + 3 * 1000000) - 1000000,
+                "detector with an erased sample")
+
+    # Weak tones erased in one symbol each can censor every known tone, which flags nothing.
+    yi = np.zeros((4, 1, size), dtype=np.int64)
+    yi[:, 0, 1] = 500
+    erase = clear.copy()
+    erase[0, 0, 2:53] = True
+    flags, figures = fixed.detect(yi, yq, erase, used, 4, 12)
     tally.check(figures[0]["kept_count"] == 0 and not flags.any(), "detector with no kept tone")
 
     # Kept tones of zero power flag every other tone but never every known tone.
     yi = np.zeros((1, 1, size), dtype=np.int64)
     yi[0, 0, 7] = 50
-    flags, figures = fixed.detect(yi, yq[:1], known, 1, 1)
+    flags, figures = fixed.detect(yi, yq[:1], clear[:1], used, 1, 1)
     tally.check(list(np.flatnonzero(flags[0])) == [7] and figures[0]["kept_sum"] == 0,
                 "detector with a zero kept sum")
 
-    # Rails on every sample fit the sums, and random powers never flag every known tone.
+    # Rails on every sample fit the sums, and random input never flags every known tone.
     rails = np.full((4, 4, 512), -2048, dtype=np.int64)
-    full = np.ones((4, 512), dtype=bool)
-    flags, figures = fixed.detect(rails, rails, full, 4, 255)
+    flags, figures = fixed.detect(rails, rails, np.zeros((4, 4, 512), dtype=bool),
+                                  np.ones(512, dtype=bool), 4, 255)
     tally.check(not flags.any() and figures[0]["kept_count"] == 512, "detector at the rails")
     emptied = 0
     for _ in range(200):
@@ -231,8 +243,10 @@ def check_detector(tally, rng):
         scale = rng.choice([1, 10, 300, 2047], size=(nsym, 4, 64))
         yi = np.rint(rng.standard_normal((nsym, 4, 64)) * scale).clip(-2048, 2047).astype(np.int64)
         yq = np.rint(rng.standard_normal((nsym, 4, 64)) * scale).clip(-2048, 2047).astype(np.int64)
-        known = rng.random((4, 64)) < rng.random()
-        flags, _ = fixed.detect(yi, yq, known, nsym, gamma)
+        erase = rng.random((nsym, 4, 64)) < 0.3 * rng.random()
+        used = rng.random(64) < rng.random()
+        flags, _ = fixed.detect(yi, yq, erase, used, nsym, gamma)
+        known = used[None, :] & ~erase.any(axis=0)
         emptied += int(np.sum(known.any(axis=1) & ~(known & ~flags).any(axis=1)))
     tally.check(emptied == 0, "detector leaves a known tone on every antenna")
 
