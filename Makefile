@@ -149,13 +149,13 @@ endif
 
 # Model figures (outside CI)
 model:
-	$(MODEL_ENV) $(PYTHON) -m tcemodel.nmse
+	$(MODEL_ENV) $(PYTHON) -m tcemodel.nmse $(MODEL_ARGS)
 
 accept:
 	@$(MODEL_ENV) $(PYTHON) -c 'import importlib.util, sys; \
 		sys.exit(importlib.util.find_spec("tcemodel.accept") is None)' \
 		|| { echo "accept: dv/model/tcemodel/accept.py does not exist yet" >&2; exit 1; }
-	$(MODEL_ENV) $(PYTHON) -m tcemodel.accept
+	$(MODEL_ENV) $(PYTHON) -m tcemodel.accept $(ACCEPT_ARGS)
 
 # Formal proofs
 formal:

@@ -7,6 +7,7 @@ import sys
 import numpy as np
 
 from . import algo
+from . import fixed
 from . import stim
 
 PROFILE_TAPS = (5, 8, 12)
@@ -116,6 +117,100 @@ def interference_table(n_log, channels, snrs, niter, seed):
     return worst
 
 
+def detector_packets(n_log, snr, packets, seed, interferers, taps=8):
+    """Seeded 4x4 packets; yields the samples with and without the interferer."""
+    cfg = algo.Config(n_log=n_log)
+    cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+    used = np.flatnonzero(cfg.used())
+    for index in range(packets):
+        # the clean packet does not depend on the interferer
+        rng = np.random.default_rng([seed, 77, n_log, int(snr * 10), index, taps])
+        cfg.training = stim.random_training(rng)
+        response = stim.channel_taps(rng, 4, 4, taps, cfg.size)
+        count, level = interferers
+        tone_rng = np.random.default_rng([seed, 78, n_log, int(snr * 10), index, count])
+        tones = sorted(int(t) for t in tone_rng.choice(used, count, replace=False))
+        state = rng.bit_generator.state
+        clean = stim.receive(rng, cfg, response, snr, 8.0)
+        rng.bit_generator.state = state
+        jammed = stim.receive(rng, cfg, response, snr, 8.0, [(tones, level)])
+        yield cfg, tones, clean, jammed
+
+
+def detector_level_table(packets, seed):
+    """Flagged share and degradation against the interferer level, double precision."""
+    print("Detector against the interferer level: 4x4, four symbols, 8-tap profile, four tones,")
+    print("%d channels per point, double precision; degradation in dB against the clean channel"
+          % (packets * 16))
+    print("%5s %5s %6s %8s %9s %9s" % ("N", "SNR", "level", "flagged", "GAMMA 0", "GAMMA 12"))
+    for n_log in (0, 3):
+        for snr in (0.0, 10.0, 20.0, 30.0):
+            for level in (8.0, 10.0, 12.0, 14.0, 16.0, 20.0):
+                errors = dict(clean=0.0, off=0.0, on=0.0)
+                power = 0.0
+                hit = total = 0
+                for cfg, tones, clean, jammed in detector_packets(n_log, snr, packets, seed, (4, level)):
+                    used = cfg.used()
+                    truth = clean[3].reshape(16, cfg.size)[:, used]
+                    power += float(np.sum(np.abs(truth) ** 2))
+                    for name, samples, gamma in (("clean", clean, 0), ("off", jammed, 0),
+                                                 ("on", jammed, 12)):
+                        cfg.gamma = gamma
+                        result = algo.estimate_packet(cfg, *samples[:3], double=True)
+                        estimate = np.array([link["response"] for link in result["links"]])[:, used]
+                        errors[name] += float(np.sum(np.abs(estimate - truth) ** 2))
+                        if name == "on":
+                            hit += int(result["jammed"][:, tones].sum())
+                            total += 4 * len(tones)
+                print("%5d %5g %6g %8.3f %+9.2f %+9.2f" % (
+                    64 << n_log, snr, level, hit / total,
+                    db(errors["off"] / power) - db(errors["clean"] / power),
+                    db(errors["on"] / power) - db(errors["clean"] / power)))
+    print()
+
+
+def detector_margin_table(packets, seed):
+    """Largest clean-tone and smallest interferer-tone ratio to the censored mean."""
+    print("Detector margin: S(k) M / Z of clean tones and of 20 dB interferer tones (four tones),")
+    print("4x4, four symbols, %d packets per profile (5, 8 and 12 taps) and point" % packets)
+    print("%5s %5s %12s %12s" % ("N", "SNR", "clean max", "jammed min"))
+    for n_log in (0, 3):
+        for snr in (0.0, 10.0, 20.0, 30.0):
+            clean_max = 0.0
+            jammed_min = math.inf
+            for taps in PROFILE_TAPS:
+                for cfg, tones, clean, jammed in detector_packets(n_log, snr, packets, seed,
+                                                                  (4, 20.0), taps):
+                    known = np.array([cfg.used()] * 4)
+                    for samples, is_jammed in ((clean, False), (jammed, True)):
+                        _, figures = fixed.detect(samples[0], samples[1], samples[2], cfg.used(), 4, 12)
+                        power = fixed.tone_power(samples[0], samples[1], 4)
+                        for r in range(4):
+                            ratio = power[r] * figures[r]["kept_count"] / figures[r]["kept_sum"]
+                            if is_jammed:
+                                jammed_min = min(jammed_min, float(ratio[tones].min()))
+                            else:
+                                clean_max = max(clean_max, float(ratio[known[r]].max()))
+            print("%5d %5g %12.2f %12.2f" % (64 << n_log, snr, clean_max, jammed_min))
+    print()
+
+
+def detector_width_table(packets, seed):
+    """Flagged share against the number of 20 dB interferer tones, at 10 dB SNR."""
+    print("Detector against the number of 20 dB interferer tones, 10 dB SNR, %d packets per point"
+          % packets)
+    print("%5s %6s %8s" % ("N", "tones", "flagged"))
+    for n_log, counts in ((0, (4, 8, 10, 12, 16)), (3, (4, 16, 32, 64))):
+        for count in counts:
+            hit = total = 0
+            for cfg, tones, _, jammed in detector_packets(n_log, 10.0, packets, seed, (count, 20.0)):
+                flags, _ = fixed.detect(jammed[0], jammed[1], jammed[2], cfg.used(), 4, 12)
+                hit += int(flags[:, tones].sum())
+                total += 4 * count
+            print("%5d %6d %8.3f" % (64 << n_log, count, hit / total))
+    print()
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--channels", type=int, default=20)
@@ -123,7 +218,15 @@ def main(argv=None):
     parser.add_argument("--iterations", type=int, default=3)
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--no-interference", action="store_true")
+    parser.add_argument("--detector", action="store_true",
+                        help="only the jammed-tone detector tables, with --channels packets per point")
     args = parser.parse_args(argv)
+    if args.detector:
+        packets = max(1, -(-args.channels // 16))
+        detector_level_table(packets, args.seed)
+        detector_margin_table(packets, args.seed)
+        detector_width_table(packets, args.seed)
+        return 0
     snrs = [0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0]
     sizes = [0, 3] if args.n512 else [0]
     for n_log in sizes:
