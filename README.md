@@ -72,8 +72,8 @@ is missing and calls exactly this command. Other targets:
 | `make lint` | Verilator -Wall and slang on the default, `EXCISION_EN=0` and `NUM_BANKS=1` builds |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | model self-test, `tb_xform`, `tb_tapdet` and every case of `dv/tests/cases` on its builds |
-| `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate) |
-| `make accept` | acceptance runs on the RTL (long, outside CI) |
+| `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate); `MODEL_ARGS=--detector` gives the jammed-tone detector's tables instead |
+| `make accept` | acceptance runs on the RTL (long, outside CI); `ACCEPT_ARGS=--model` runs the same points on the bit-accurate model alone, with no build |
 | `make synth` | ASAP7 synthesis and timing at 320 MHz (`UNIT=tce_xform` for the engine alone) |
 | `make pnr` | the OpenROAD flow to routing |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
