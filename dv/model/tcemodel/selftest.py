@@ -7,7 +7,9 @@ from fractions import Fraction
 
 import numpy as np
 
+from . import algo
 from . import fixed
+from . import stim
 
 # Transform error bounds, in output LSB (mantissa units after renormalization).
 # The halves-up rounding of the halving stages leaves a small coherent bias,
@@ -249,6 +251,23 @@ def check_detector(tally, rng):
         known = used[None, :] & ~erase.any(axis=0)
         emptied += int(np.sum(known.any(axis=1) & ~(known & ~flags).any(axis=1)))
     tally.check(emptied == 0, "detector leaves a known tone on every antenna")
+
+    # A jammed packet: flags on every antenna below Nrx, fewer known tones
+    # from iteration 1, and the same flags in both modes.
+    cfg = algo.Config(nrx=2, nss=2, nsym=2, niter=2)
+    cfg.tone_map = stim.map_words(stim.standard_used(0))
+    cfg.training = stim.random_training(rng)
+    response = stim.channel_taps(rng, 2, 2, 8, cfg.size)
+    yi, yq, erase, _ = stim.receive(rng, cfg, response, 20.0, 8.0, [([3, 20, 45], 20.0)])
+    erase[1, 0, 20] = True
+    bit = algo.estimate_packet(cfg, yi, yq, erase)
+    dbl = algo.estimate_packet(cfg, yi, yq, erase, double=True)
+    tally.check(bit["flagged"] == [2, 3, 0, 0] and np.array_equal(bit["jammed"], dbl["jammed"])
+                and list(np.flatnonzero(bit["jammed"][0])) == [3, 45]
+                and list(np.flatnonzero(bit["jammed"][1])) == [3, 20, 45],
+                "detector flags a jammed packet in both modes")
+    tally.check([link["trace"][0]["known"] for link in bit["links"]] == [49, 49, 49, 49],
+                "flagged and erased tones leave K")
 
 
 def main():
