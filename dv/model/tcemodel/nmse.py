@@ -211,6 +211,29 @@ def detector_width_table(packets, seed):
     print()
 
 
+def detector_format_table(packets, seed):
+    """Clean tones flagged per antenna for each symbol and stream count."""
+    print("Detector on clean channels: tones flagged per 1,000 antennas, four antennas, 5-tap profile,")
+    print("%d packets per point; the 5-tap profile fades most across the tones" % packets)
+    print("%5s %5s %4s %4s %8s %8s %8s" % ("N", "SNR", "Nsym", "Nss", "antennas", "flagged", "per 1000"))
+    for n_log in (0, 3):
+        for snr in (0.0, 10.0, 30.0):
+            for nsym, nss in ((1, 1), (2, 1), (2, 2), (4, 1), (4, 4)):
+                cfg = algo.Config(n_log=n_log, nss=nss, nsym=nsym)
+                cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+                flagged = 0
+                for index in range(packets):
+                    rng = np.random.default_rng([seed, 79, n_log, int(snr * 10), nsym, nss, index])
+                    cfg.training = stim.random_training(rng)
+                    response = stim.channel_taps(rng, 4, nss, 5, cfg.size)
+                    yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0)
+                    flags, _ = fixed.detect(yi, yq, erase, cfg.used(), nsym, 12)
+                    flagged += int(flags.sum())
+                print("%5d %5g %4d %4d %8d %8d %8.2f" % (64 << n_log, snr, nsym, nss, 4 * packets,
+                                                        flagged, 1000.0 * flagged / (4 * packets)))
+    print()
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--channels", type=int, default=20)
@@ -226,6 +249,7 @@ def main(argv=None):
         detector_level_table(packets, args.seed)
         detector_margin_table(packets, args.seed)
         detector_width_table(packets, args.seed)
+        detector_format_table(4 * packets, args.seed)
         return 0
     snrs = [0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0]
     sizes = [0, 3] if args.n512 else [0]
