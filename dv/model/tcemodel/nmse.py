@@ -249,7 +249,7 @@ def main(argv=None):
         detector_level_table(packets, args.seed)
         detector_margin_table(packets, args.seed)
         detector_width_table(packets, args.seed)
-        detector_format_table(4 * packets, args.seed)
+        detector_format_table(20 * packets, args.seed)
         return 0
     snrs = [0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0]
     sizes = [0, 3] if args.n512 else [0]
