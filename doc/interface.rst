@@ -121,8 +121,9 @@ The top module ``tce_top`` takes two parameters.
      - Meaning
    * - ``EXCISION_EN``
      - 1
-     - 0 leaves out the excision test. ``BETA`` is then ignored and no tone
-       is ever excised.
+     - 0 leaves out the excision test and the jammed-tone detector.
+       ``BETA`` and ``GAMMA`` are then ignored and no tone is ever excised or
+       flagged.
    * - ``NUM_BANKS``
      - 2
      - 1 leaves out the second estimate bank. A packet can then start only
@@ -301,9 +302,12 @@ tone map has no used tone.
    * - all others
      - 0
 
-Header beat 1 holds the noise variance of antenna a in bits ``32*a +: 32``, as
-an unsigned floating value (mantissa in bits 15:0, signed exponent in bits
-23:16, bits 31:24 zero). Antennas at or above Nrx carry zero.
+Header beat 1 holds the noise variance of antenna a in bits ``32*a +: 24``,
+as an unsigned floating value (mantissa in bits 15:0, signed exponent in bits
+23:16), and in bits ``32*a+24 +: 8`` the number of tones the jammed-tone
+detector flagged on antenna a, saturating at 255. Antennas at or above Nrx
+carry zero in both fields, and the count is zero when the detector is
+disabled.
 
 Header beats 2 to 5 hold link l = 4 * (beat - 2) + i in bits ``32*i +: 32``.
 Links at or above Nrx * Nss carry zero.
@@ -399,8 +403,9 @@ checks below apply to the merged value. The access types are RW
    * - 0x018
      - ``CFG2``
      - RW
-     - 0x00180600
-     - 15:0 ``BETA`` (unsigned, 8 fraction bits), 23:16 ``LONG_RATIO``
+     - 0x0C180600
+     - 15:0 ``BETA`` (unsigned, 8 fraction bits), 23:16 ``LONG_RATIO``,
+       31:24 ``GAMMA``
    * - 0x01C
      - ``SIGMA2_FLOOR``
      - RW
@@ -458,7 +463,10 @@ Nrx - 1, Nss - 1, Nsym - 1 and Niter - 1. ``PRECURSOR`` is P, the number of
 taps at the end of the impulse response that are kept as channel, and ``LMIN``
 is the minimum window Lmin. ``OUT_SCALE`` is S, the output's power-of-two
 scale. ``BETA`` is the excision threshold, where 0 disables excision.
-``LONG_RATIO`` is the echo test ratio, where 0 disables the test. The training
+``LONG_RATIO`` is the echo test ratio, where 0 disables the test. ``GAMMA``
+is the threshold of the jammed-tone detector, an unsigned integer multiple of
+the censored mean tone power, where 0 disables the detector. It is
+independent of ``BETA``. The training
 symbol on tone k is j^q for the quadrant q of that tone. The reset value of
 ``COVER`` is the 4 x 4 Hadamard cover with rows ++++, +-+-, ++-- and +--+.
 
@@ -656,13 +664,74 @@ The despreading gain G of a link is the sum over n of the squares of
 d[s][n] * scale. It is 1/Nsym for orthogonal covers, 1/3 for Nsym = 3 and one
 stream, 3/8 for two streams and 1/2 for three.
 
+Jammed-tone detector
+~~~~~~~~~~~~~~~~~~~~
+
+The detector runs once per packet, before iteration 1 of any link, when
+``EXCISION_EN`` = 1 and ``GAMMA`` is not zero. It flags the tones of an
+antenna whose received power stands far above the antenna's typical tone. A
+flagged tone is unknown for every link of that antenna, exactly like a tone
+whose erase flag is set.
+
+Each antenna r < Nrx is treated alone. Let U be the tones that the tone map
+marks used and whose erase flag on antenna r is clear in every symbol. The
+detector works on the raw 12-bit samples (I, Q) of antenna r, in which the
+rotation by the training symbol makes no difference to the power.
+
+* The power of a sample is I^2 + Q^2, at most 2^23.
+* ``Ptone(k)`` is the sum of the powers of tone k over the Nsym symbols, at
+  most 2^25.
+* ``Psum`` is the sum of the powers of every sample of a used tone whose
+  erase flag is clear in its own symbol, at most 2^34, and ``Nsamp`` is the
+  number of these samples, at most 2,048.
+* A tone k of U is kept when ``Ptone(k) * Nsamp <= 4 * Nsym * Psum``.
+* ``Nkept`` is the number of kept tones and ``Pkept`` the sum of their
+  ``Ptone(k)``, at most 2^34.
+* A tone k of U is flagged when ``Ptone(k) * Nkept > GAMMA * Pkept``.
+
+Every quantity is an exact integer, with no rounding or saturation, and every
+product fits 42 bits unsigned. In words, Nsym Psum / Nsamp is the mean tone
+power of the antenna, the tones above four times it are left out of a second
+mean Pkept / Nkept, and a tone is flagged when its power exceeds ``GAMMA``
+times that censored mean. The first mean counts samples rather than tones, so
+that ingest can add each sample as it arrives. An erased sample is left out,
+while the other samples of a tone erased in some symbol still count. The
+double-precision mode of the model flags the same tones.
+
+Three cases follow from the rule and need no special handling.
+
+* When Nkept = 0, no tone is flagged, because both sides of the last
+  comparison are 0.
+* When Pkept = 0 and Nkept > 0, every tone of U with ``Ptone(k)`` > 0 is
+  flagged.
+* When U is not empty and ``GAMMA`` >= 1, at least one tone of U stays
+  unflagged, because the kept tone with the smallest ``Ptone(k)`` has
+  ``Ptone(k) * Nkept <= Pkept``. The detector therefore never leaves an
+  antenna with no known tone.
+
+For example, take N = 64 with 52 used tones, no erasure, Nsym = 4 and every
+sample (100, 0), except tones 5, 20 and 40, where every sample is (1000, 0).
+Then Nsamp = 208, Psum = 13,960,000 and 4 Nsym Psum = 223,360,000. A tone at
+(100, 0) has Ptone = 40,000 and 40,000 * 208 = 8,320,000 keeps it, while the
+strong tones have Ptone = 4,000,000 and 832,000,000 censors them. So Nkept =
+49, Pkept = 1,960,000 and ``GAMMA`` * Pkept = 23,520,000 at ``GAMMA`` = 12.
+The strong tones give 4,000,000 * 49 = 196,000,000 and are flagged, the
+others give 1,960,000 and are not.
+
+A flagged tone is never tested by an excision pass and never counts in a
+link's excised count, in ``CNT_EXCISED`` or in the header's erased samples.
+Unused tones, tones at or above N and antennas at or above Nrx are never
+flagged and add nothing to the sums.
+
 Known tones
 ~~~~~~~~~~~
 
 Tone k is known for link (r, s) when the tone map marks it used, the erase
-flag of antenna r is clear on that tone in every symbol, and no excision pass
-of this packet has excised it for this link. K is the number of known tones.
-A link with K = 0 after ingest has no estimate. It gets a zero response, L =
+flag of antenna r is clear on that tone in every symbol, the jammed-tone
+detector has not flagged it on antenna r, and no excision pass of this packet
+has excised it for this link. K is the number of known tones. A link has K =
+0 after the detector only when every used tone of its antenna is erased in
+some symbol. A link with K = 0 after ingest has no estimate. It gets a zero response, L =
 Lmin, the single flag NO_TONES, an excised count of 0 and the largest noise
 variance, and runs no transform.
 
@@ -672,7 +741,7 @@ Block exponents
 Work data are 16-bit mantissas with one exponent per block, and the value of a
 sample is mantissa * 2^exponent in units of rotated input samples. Let A(r) be
 the largest of |I| and |Q| over every rotated sample of antenna r in every
-symbol and tone of the packet. The LS exponent of the antenna's links is
+symbol and tone of the packet, flagged tones included. The LS exponent of the antenna's links is
 ``e_LS = bitlen(A(r)) - 14``. The LS mantissa of a known tone at exponent e is
 ``m_LS = sat16(rnd(V, 16 + e))``. A mantissa m at exponent e_W is carried to
 exponent e >= e_W as ``sat16(rnd(m, e - e_W))``.

@@ -47,7 +47,7 @@
 #define TCE_VERSION_VALUE      0x00010000u
 #define TCE_CFG0_RESET         0x00023330u
 #define TCE_CFG1_RESET         0x00000100u
-#define TCE_CFG2_RESET         0x00180600u
+#define TCE_CFG2_RESET         0x0C180600u
 #define TCE_SIGMA2_FLOOR_RESET 0x00000000u
 #define TCE_IDLE_LIMIT_RESET   0x00000000u
 #define TCE_COVER_RESET        0x00006CA0u
@@ -106,6 +106,8 @@
 #define TCE_CFG2_BETA_MASK        0x0000FFFFu
 #define TCE_CFG2_LONG_RATIO_SHIFT 16u
 #define TCE_CFG2_LONG_RATIO_MASK  0x00FF0000u
+#define TCE_CFG2_GAMMA_SHIFT      24u
+#define TCE_CFG2_GAMMA_MASK       0xFF000000u
 
 /* Unsigned floating values (SIGMA2_FLOOR and the noise variances of
  * header beat 1): mantissa * 2^exponent, with the mantissa zero or in
@@ -160,6 +162,11 @@
 
 /* Header beats */
 #define TCE_HEADER_BEATS       6u
+
+/* Antenna lane of header beat 1 */
+#define TCE_ANT_NOISE_MASK     0x00FFFFFFu
+#define TCE_ANT_FLAGGED_SHIFT  24u
+#define TCE_ANT_FLAGGED_MASK   0xFF000000u
 
 /* Link record, one 32-bit lane of header beats 2 to 5 */
 #define TCE_LINK_TAPS_SHIFT    0u
