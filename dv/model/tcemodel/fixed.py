@@ -467,17 +467,19 @@ def excise(ls_vi, ls_vq, e_ls, w_i, w_q, e_w, known, beta, level):
     return np.asarray(known, dtype=bool) & (distance > excision_threshold(beta, level, e_x))
 
 
-# Interference detector
+# Jammed-tone detector
 
 CENSOR_RATIO = 4
 GAMMA_RESET = 12
 TONE_POWER_W = 26
 SAMPLE_SUM_W = 35
+SAMPLE_COUNT_W = 12
 KEPT_SUM_W = 35
+PRODUCT_W = 42
 
 
 def tone_power(yi, yq, nsym):
-    """S per antenna and tone, summed over the training symbols, shape (4, N)."""
+    """Ptone per antenna and tone, summed over the training symbols, shape (antennas, N)."""
     yi = np.asarray(yi, dtype=np.int64)[:nsym]
     yq = np.asarray(yq, dtype=np.int64)[:nsym]
     return (yi * yi + yq * yq).sum(axis=0)
@@ -488,7 +490,7 @@ def detect(yi, yq, erase, used, nsym, gamma):
 
     yi, yq and erase hold the antennas to test, shape (Nsym, antennas, N).
     Returns the flags (antennas, N) and, per antenna, the figures the
-    hardware forms: the sample sum and count, and the kept count and sum.
+    hardware forms: Psum and Nsamp, then Nkept and Pkept.
     """
     yi = np.asarray(yi, dtype=np.int64)[:nsym]
     yq = np.asarray(yq, dtype=np.int64)[:nsym]
@@ -507,12 +509,13 @@ def detect(yi, yq, erase, used, nsym, gamma):
         samples = int(counted[:, r].sum())
         sample_sum = int(sample[:, r][counted[:, r]].sum())
         assert int(power[r].max()) < 1 << TONE_POWER_W and sample_sum < 1 << SAMPLE_SUM_W
+        assert samples < 1 << SAMPLE_COUNT_W
 
         # censored mean, without the tones above four times the mean
         kept = known[r] & (power[r] * samples <= CENSOR_RATIO * nsym * sample_sum)
         kept_count = int(kept.sum())
         kept_sum = int(power[r][kept].sum())
-        assert kept_sum < 1 << KEPT_SUM_W
+        assert kept_sum < 1 << KEPT_SUM_W and gamma * kept_sum < 1 << PRODUCT_W
 
         flags[r] = known[r] & (power[r] * kept_count > gamma * kept_sum)
         figures.append(dict(samples=samples, sample_sum=sample_sum, kept_count=kept_count,
