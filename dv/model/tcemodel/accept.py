@@ -440,16 +440,16 @@ def detector_table(results):
     """Prints the detector's flags per point, from the model's flags and the header counts."""
     print("Interference detector: flagged tones per antenna, interferer tones missed, "
           "clean tones flagged")
-    print("%5s %5s %6s %8s %9s %8s %8s %8s" % ("N", "SNR", "tones", "antennas", "flagged", "missed",
-                                              "false", "header"))
+    print("%5s %5s %7s %6s %8s %9s %8s %8s %8s" % ("N", "SNR", "profile", "tones", "antennas",
+                                                   "flagged", "missed", "false", "header"))
     for result in sorted(results, key=lambda r: (r["point"].size, r["point"].snr, r["point"].tones,
                                                  r["point"].taps)):
         point = result["point"]
         if result["error"]:
             continue
         figures = result["detector"]
-        print("%5d %5g %6d %8d %9.3f %8d %8d %8s" % (
-            point.size, point.snr, point.tones, figures["antennas"],
+        print("%5d %5g %7d %6d %8d %9.3f %8d %8d %8s" % (
+            point.size, point.snr, point.taps, point.tones, figures["antennas"],
             figures["flagged"] / figures["antennas"], figures["missed"], figures["false"],
             "agrees" if figures["header"] == figures["flagged"] else "differs"))
     print("  missed: interferer tones not flagged, over every antenna; false: other tones flagged")
