@@ -183,6 +183,13 @@ feature or check not yet built.
   | 512 | 25 dB | +1.54 | +1.80 | +2.01 | +2.40 |
   | 512 | 30 dB | +1.66 | +2.15 | +2.32 | +2.63 |
 
+- The jammed-tone detector (`GAMMA`, reset 12) is in the specification
+  and the model but not yet in the RTL, which still reads `CFG2` bits
+  31:24 as zero and flags no tone. `interferers` and
+  `registers_reset_values` now expect the detector, so they cannot pass on
+  this RTL. They have not been run on it.
+  On the model alone (`make accept ACCEPT_ARGS=--model`) the interference
+  figure is met at all 56 points, worst +0.77 dB.
 - On clean channels at N = 512 and 0 to 10 dB, about 0.8 tones per link are
   excised at the reset BETA, and each costs the link a restart.
 - `basic_4x4_n64` has not yet run on the netlist. The Verilator build of the
