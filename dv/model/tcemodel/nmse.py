@@ -234,6 +234,39 @@ def detector_format_table(packets, seed):
     print()
 
 
+def detector_erasure_table(packets, seed):
+    """Flags with erased samples, at every size, four 20 dB interferer tones."""
+    print("Detector with erase flags: each sample erased with the given probability, four 20 dB")
+    print("interferer tones, 8-tap profile, SNR drawn from 0, 10, 20 and 30 dB, %d packets per point"
+          % packets)
+    print("%5s %7s %10s %10s %8s" % ("N", "erased", "jammed", "flagged", "others"))
+    for n_log in range(4):
+        for share in (0.0, 0.025, 0.075):
+            cfg = algo.Config(n_log=n_log)
+            cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+            used = np.flatnonzero(cfg.used())
+            jammed_known = hit = others = 0
+            for index in range(packets):
+                rng = np.random.default_rng([seed, 80, n_log, int(share * 1000), index])
+                cfg.training = stim.random_training(rng)
+                response = stim.channel_taps(rng, 4, 4, 8, cfg.size)
+                tones = sorted(int(t) for t in rng.choice(used, 4, replace=False))
+                snr = float(rng.choice([0.0, 10.0, 20.0, 30.0]))
+                erase = rng.random((4, 4, cfg.size)) < share
+                yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0, [(tones, 20.0)],
+                                                erase=erase)
+                flags, _ = fixed.detect(yi, yq, erase, cfg.used(), 4, 12)
+                known = cfg.used()[None, :] & ~erase.any(axis=0)
+                interferer = np.zeros(cfg.size, dtype=bool)
+                interferer[tones] = True
+                jammed_known += int((known & interferer).sum())
+                hit += int((flags & interferer).sum())
+                others += int((flags & ~interferer).sum())
+            print("%5d %6.1f%% %10d %10d %8d" % (64 << n_log, 100 * share, jammed_known, hit, others))
+    print("  jammed: interferer tones known after ingest; flagged: those flagged; others: other tones flagged")
+    print()
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--channels", type=int, default=20)
@@ -250,6 +283,7 @@ def main(argv=None):
         detector_margin_table(packets, args.seed)
         detector_width_table(packets, args.seed)
         detector_format_table(20 * packets, args.seed)
+        detector_erasure_table(4 * packets, args.seed)
         return 0
     snrs = [0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0]
     sizes = [0, 3] if args.n512 else [0]
