@@ -187,7 +187,8 @@ feature or check not yet built.
   and the model but not yet in the RTL, which still reads `CFG2` bits
   31:24 as zero and flags no tone. `interferers` and
   `registers_reset_values` now expect the detector, so they cannot pass on
-  this RTL. They have not been run on it.
+  this RTL, and neither can the bit-exact check of the jammed runs of
+  `make accept`. None of them has been run on it.
   On the model alone (`make accept ACCEPT_ARGS=--model`) the interference
   figure is met at all 56 points, worst +0.77 dB.
 - On clean channels at N = 512 and 0 to 10 dB, about 0.8 tones per link are
