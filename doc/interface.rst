@@ -377,7 +377,7 @@ checks below apply to the merged value. The access types are RW
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010001
      - major in 31:16, minor in 15:0
    * - 0x008
      - ``CTRL``
@@ -403,9 +403,8 @@ checks below apply to the merged value. The access types are RW
    * - 0x018
      - ``CFG2``
      - RW
-     - 0x0C180600
-     - 15:0 ``BETA`` (unsigned, 8 fraction bits), 23:16 ``LONG_RATIO``,
-       31:24 ``GAMMA``
+     - 0x00180600
+     - 15:0 ``BETA`` (unsigned, 8 fraction bits), 23:16 ``LONG_RATIO``
    * - 0x01C
      - ``SIGMA2_FLOOR``
      - RW
@@ -421,6 +420,11 @@ checks below apply to the merged value. The access types are RW
      - RW
      - 0x00006CA0
      - bit 4s + n set means C[s][n] = -1, clear means +1
+   * - 0x028
+     - ``CFG3``
+     - RW
+     - 0x0000000C
+     - 7:0 ``GAMMA`` (unsigned integer)
    * - 0x030
      - ``IRQ_STATUS``
      - W1C
@@ -464,9 +468,10 @@ taps at the end of the impulse response that are kept as channel, and ``LMIN``
 is the minimum window Lmin. ``OUT_SCALE`` is S, the output's power-of-two
 scale. ``BETA`` is the excision threshold, where 0 disables excision.
 ``LONG_RATIO`` is the echo test ratio, where 0 disables the test. ``GAMMA``
-is the threshold of the jammed-tone detector, an unsigned integer multiple of
-the censored mean tone power, where 0 disables the detector. It is
-independent of ``BETA``. The training
+is the threshold of the jammed-tone detector (see "Jammed-tone detector"),
+where 0 disables the detector. It is independent of ``BETA``. ``CFG3`` did
+not exist before version 0x00010001, so software that never writes it runs
+with the detector at its reset threshold. The training
 symbol on tone k is j^q for the quadrant q of that tone. The reset value of
 ``COVER`` is the 4 x 4 Hadamard cover with rows ++++, +-+-, ++-- and +--+.
 
@@ -554,7 +559,7 @@ They abort the packet that would use them (see "Configuration conflicts").
 Shadowing and apply
 ~~~~~~~~~~~~~~~~~~~
 
-``CFG0`` to ``COVER``, ``TONE_MAP`` and ``TRAINING`` are shadow registers.
+``CFG0`` to ``CFG3``, ``TONE_MAP`` and ``TRAINING`` are shadow registers.
 Reading them returns what software wrote. Writing ``APPLY`` copies every
 shadow register into the active set at the rising edge that completes the
 write. Every start of packet copies the active set into the bank it claims,
@@ -668,15 +673,15 @@ Jammed-tone detector
 ~~~~~~~~~~~~~~~~~~~~
 
 The detector runs once per packet, before iteration 1 of any link, when
-``EXCISION_EN`` = 1 and ``GAMMA`` is not zero. It flags the tones of an
-antenna whose received power stands far above the antenna's typical tone. A
-flagged tone is unknown for every link of that antenna, exactly like a tone
-whose erase flag is set.
+``EXCISION_EN`` = 1 and ``GAMMA`` is not zero. It looks for tones whose
+received power stands far above both the antenna's typical tone and the
+tones around them. A flagged tone is unknown for every link of the antenna,
+exactly like a tone whose erase flag is set.
 
-Each antenna r < Nrx is treated alone. Let U be the tones that the tone map
-marks used and whose erase flag on antenna r is clear in every symbol. The
-detector works on the raw 12-bit samples (I, Q) of antenna r, in which the
-rotation by the training symbol makes no difference to the power.
+Each antenna r < Nrx first runs its own test. Let U(r) be the tones that the
+tone map marks used and whose erase flag on antenna r is clear in every
+symbol. The test works on the raw 12-bit samples (I, Q) of the antenna, in
+which the rotation by the training symbol makes no difference to the power.
 
 * The power of a sample is I^2 + Q^2, at most 2^23.
 * ``Ptone(k)`` is the sum of the powers of tone k over the Nsym symbols, at
@@ -684,39 +689,63 @@ rotation by the training symbol makes no difference to the power.
 * ``Psum`` is the sum of the powers of every sample of a used tone whose
   erase flag is clear in its own symbol, at most 2^34, and ``Nsamp`` is the
   number of these samples, at most 2,048.
-* A tone k of U is kept when ``Ptone(k) * Nsamp <= 4 * Nsym * Psum``.
+* A tone k of U(r) is kept when ``Ptone(k) * Nsamp <= 4 * Nsym * Psum``.
 * ``Nkept`` is the number of kept tones and ``Pkept`` the sum of their
   ``Ptone(k)``, at most 2^34.
-* A tone k of U is flagged when ``Ptone(k) * Nkept > GAMMA * Pkept``.
+* The neighbours of tone k are the tones (k + d) mod N and (k - d) mod N for
+  d = 4 to 7. ``Nnear(k)`` is the number of kept neighbours (0 to 8) and
+  ``Pnear(k)`` the sum of their ``Ptone``, at most 2^28.
+* Antenna r raises tone k of U(r) when ``Pkept`` > 0 and both
+  ``Ptone(k) * Nkept > GAMMA * Pkept`` and
+  ``Ptone(k) * Nnear(k) > GAMMA * Pnear(k)``.
+
+A tone k of U(r) is then flagged on antenna r when any antenna below Nrx
+raises it. The flag count of antenna r in header beat 1 is the number of its
+flagged tones.
 
 Every quantity is an exact integer, with no rounding or saturation, and every
 product fits 42 bits unsigned. In words, Nsym Psum / Nsamp is the mean tone
-power of the antenna, the tones above four times it are left out of a second
-mean Pkept / Nkept, and a tone is flagged when its power exceeds ``GAMMA``
-times that censored mean. The first mean counts samples rather than tones, so
-that ingest can add each sample as it arrives. An erased sample is left out,
-while the other samples of a tone erased in some symbol still count. The
-double-precision mode of the model flags the same tones.
+power of the antenna, the tones above four times it are left out of a
+censored mean Pkept / Nkept and out of every neighbour sum, and a tone is
+raised when its power exceeds ``GAMMA`` times the censored mean and
+``GAMMA`` times the mean of its kept neighbours. The first mean counts
+samples rather than tones, so that ingest can add each sample as it arrives.
+An erased sample is left out, while the other samples of a tone erased in
+some symbol still count. The neighbours skip d = 1 to 3, so that an
+interferer four tones wide that is too weak to be censored still leaves
+clean neighbours on both sides. The double-precision mode of the model flags
+the same tones.
 
-Three cases follow from the rule and need no special handling.
+The test against the neighbours keeps the detector off a clean channel whose
+power gathers in part of the band. With eight equal taps at N = 64 the main
+lobe (tones 1 to 3 and 61 to 63) passes the first comparison but fails the
+second, because the lobe's own flanks sit among the neighbours. Sharing the
+flags across antennas catches an interferer that fades on some antennas.
 
-* When Nkept = 0, no tone is flagged, because both sides of the last
+These cases follow from the rule.
+
+* When ``Pkept`` = 0, which includes ``Nkept`` = 0, the antenna raises no
+  tone.
+* When ``Nnear(k)`` = 0, tone k is not raised, because both sides of the last
   comparison are 0.
-* When Pkept = 0 and Nkept > 0, every tone of U with ``Ptone(k)`` > 0 is
-  flagged.
-* When U is not empty and ``GAMMA`` >= 1, at least one tone of U stays
-  unflagged, because the kept tone with the smallest ``Ptone(k)`` has
-  ``Ptone(k) * Nkept <= Pkept``. The detector therefore never leaves an
-  antenna with no known tone.
+* Each antenna's own test leaves at least one tone of U(r) unraised when
+  ``GAMMA`` >= 1, because the kept tone with the smallest ``Ptone(k)`` has
+  ``Ptone(k) * Nkept <= Pkept``. A tone raised by another antenna can still
+  take the last known tone of an antenna. Its links then have K = 0 (see
+  "Known tones").
 
-For example, take N = 64 with 52 used tones, no erasure, Nsym = 4 and every
-sample (100, 0), except tones 5, 20 and 40, where every sample is (1000, 0).
-Then Nsamp = 208, Psum = 13,960,000 and 4 Nsym Psum = 223,360,000. A tone at
-(100, 0) has Ptone = 40,000 and 40,000 * 208 = 8,320,000 keeps it, while the
-strong tones have Ptone = 4,000,000 and 832,000,000 censors them. So Nkept =
-49, Pkept = 1,960,000 and ``GAMMA`` * Pkept = 23,520,000 at ``GAMMA`` = 12.
-The strong tones give 4,000,000 * 49 = 196,000,000 and are flagged, the
-others give 1,960,000 and are not.
+For example, take N = 64 with tones 1 to 52 used, no erasure, Nsym = 4 and
+every sample (100, 0), except tones 5, 20 and 40 of antenna 2, where every
+sample is (1000, 0). On antenna 2, Nsamp = 208, Psum = 4 * (49 * 10^4 + 3 *
+10^6) = 13,960,000 and 4 Nsym Psum = 223,360,000. A tone at (100, 0) has
+Ptone = 40,000, and 40,000 * 208 = 8,320,000 keeps it. The strong tones have
+Ptone = 4,000,000, and 832,000,000 censors them. So Nkept = 49, Pkept =
+1,960,000 and ``GAMMA`` * Pkept = 23,520,000 at ``GAMMA`` = 12. The strong
+tones give 4,000,000 * 49 = 196,000,000 and pass. The neighbours of tone 5
+are tones 9 to 12 and 1 (tones 0, 63 and 62 are unused), so Nnear = 5, Pnear
+= 200,000 and 4,000,000 * 5 = 20,000,000 exceeds 12 * 200,000 = 2,400,000.
+Antenna 2 raises tones 5, 20 and 40, no other antenna raises a tone, and all
+four antennas get the three flags.
 
 A flagged tone is never tested by an excision pass and never counts in a
 link's excised count, in ``CNT_EXCISED`` or in the header's erased samples.
@@ -729,9 +758,8 @@ Known tones
 Tone k is known for link (r, s) when the tone map marks it used, the erase
 flag of antenna r is clear on that tone in every symbol, the jammed-tone
 detector has not flagged it on antenna r, and no excision pass of this packet
-has excised it for this link. K is the number of known tones. A link has K =
-0 after the detector only when every used tone of its antenna is erased in
-some symbol. A link with K = 0 after ingest has no estimate. It gets a zero response, L =
+has excised it for this link. K is the number of known tones. A link with K
+= 0 before iteration 1, from erasures or from flags, has no estimate. It gets a zero response, L =
 Lmin, the single flag NO_TONES, an excised count of 0 and the largest noise
 variance, and runs no transform.
 

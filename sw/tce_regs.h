@@ -15,6 +15,7 @@
 #define TCE_SIGMA2_FLOOR       0x01Cu
 #define TCE_IDLE_LIMIT         0x020u
 #define TCE_COVER              0x024u
+#define TCE_CFG3               0x028u
 #define TCE_IRQ_STATUS         0x030u
 #define TCE_IRQ_ENABLE         0x034u
 #define TCE_LAST_CAUSE         0x038u
@@ -44,13 +45,14 @@
 
 /* Reset values */
 #define TCE_ID_VALUE           0x54434531u
-#define TCE_VERSION_VALUE      0x00010000u
+#define TCE_VERSION_VALUE      0x00010001u
 #define TCE_CFG0_RESET         0x00023330u
 #define TCE_CFG1_RESET         0x00000100u
-#define TCE_CFG2_RESET         0x0C180600u
+#define TCE_CFG2_RESET         0x00180600u
 #define TCE_SIGMA2_FLOOR_RESET 0x00000000u
 #define TCE_IDLE_LIMIT_RESET   0x00000000u
 #define TCE_COVER_RESET        0x00006CA0u
+#define TCE_CFG3_RESET         0x0000000Cu
 
 /* VERSION */
 #define TCE_VERSION_MINOR_SHIFT 0u
@@ -106,8 +108,10 @@
 #define TCE_CFG2_BETA_MASK        0x0000FFFFu
 #define TCE_CFG2_LONG_RATIO_SHIFT 16u
 #define TCE_CFG2_LONG_RATIO_MASK  0x00FF0000u
-#define TCE_CFG2_GAMMA_SHIFT      24u
-#define TCE_CFG2_GAMMA_MASK       0xFF000000u
+
+/* CFG3, jammed-tone detector threshold, 0 disables it */
+#define TCE_CFG3_GAMMA_SHIFT      0u
+#define TCE_CFG3_GAMMA_MASK       0x000000FFu
 
 /* Unsigned floating values (SIGMA2_FLOOR and the noise variances of
  * header beat 1): mantissa * 2^exponent, with the mantissa zero or in

@@ -471,10 +471,13 @@ def excise(ls_vi, ls_vq, e_ls, w_i, w_q, e_w, known, beta, level):
 
 CENSOR_RATIO = 4
 GAMMA_RESET = 12
+LOCAL_NEAR = 4
+LOCAL_FAR = 7
 TONE_POWER_W = 26
 SAMPLE_SUM_W = 35
 SAMPLE_COUNT_W = 12
 KEPT_SUM_W = 35
+LOCAL_SUM_W = 29
 PRODUCT_W = 42
 
 
@@ -485,19 +488,25 @@ def tone_power(yi, yq, nsym):
     return (yi * yi + yq * yq).sum(axis=0)
 
 
-def detect(yi, yq, erase, used, nsym, gamma):
+def local_offsets():
+    return [d for d in range(LOCAL_NEAR, LOCAL_FAR + 1)] + [-d for d in range(LOCAL_NEAR, LOCAL_FAR + 1)]
+
+
+def detect(yi, yq, erase, used, nsym, gamma, shared=True):
     """Tones whose received power marks them as jammed, per antenna.
 
     yi, yq and erase hold the antennas to test, shape (Nsym, antennas, N).
-    Returns the flags (antennas, N) and, per antenna, the figures the
-    hardware forms: Psum and Nsamp, then Nkept and Pkept.
+    Returns the flags (antennas, N), each antenna's flags being the shared
+    flags masked with its known tones, and per antenna the figures the
+    hardware forms: Psum, Nsamp, Nkept, Pkept and the antenna's own flags.
     """
     yi = np.asarray(yi, dtype=np.int64)[:nsym]
     yq = np.asarray(yq, dtype=np.int64)[:nsym]
     erase = np.asarray(erase, dtype=bool)[:nsym]
     used = np.asarray(used, dtype=bool)
     antennas = yi.shape[1]
-    flags = np.zeros((antennas, len(used)), dtype=bool)
+    size = len(used)
+    flags = np.zeros((antennas, size), dtype=bool)
     figures = []
     if gamma == 0:
         return flags, figures
@@ -505,6 +514,7 @@ def detect(yi, yq, erase, used, nsym, gamma):
     counted = used[None, None, :] & ~erase
     power = sample.sum(axis=0)
     known = used[None, :] & ~erase.any(axis=0)
+    own = np.zeros((antennas, size), dtype=bool)
     for r in range(antennas):
         samples = int(counted[:, r].sum())
         sample_sum = int(sample[:, r][counted[:, r]].sum())
@@ -517,9 +527,27 @@ def detect(yi, yq, erase, used, nsym, gamma):
         kept_sum = int(power[r][kept].sum())
         assert kept_sum < 1 << KEPT_SUM_W and gamma * kept_sum < 1 << PRODUCT_W
 
-        flags[r] = known[r] & (power[r] * kept_count > gamma * kept_sum)
+        # kept tones at 4 to 7 tones either side, wrapping at N
+        local_sum = np.zeros(size, dtype=np.int64)
+        local_count = np.zeros(size, dtype=np.int64)
+        kept_power = np.where(kept, power[r], 0)
+        for offset in local_offsets():
+            local_sum += np.roll(kept_power, -offset)
+            local_count += np.roll(kept, -offset)
+        assert int(local_sum.max()) < 1 << LOCAL_SUM_W and gamma * int(local_sum.max()) < 1 << PRODUCT_W
+
+        above_mean = power[r] * kept_count > gamma * kept_sum
+        above_local = power[r] * local_count > gamma * local_sum
+        if kept_sum > 0:
+            own[r] = known[r] & above_mean & above_local
         figures.append(dict(samples=samples, sample_sum=sample_sum, kept_count=kept_count,
-                            kept_sum=kept_sum))
+                            kept_sum=kept_sum, own=own[r].copy()))
+
+    # a tone flagged on one antenna is flagged on every antenna that knows it
+    if shared:
+        flags[:] = own.any(axis=0)[None, :] & known
+    else:
+        flags[:] = own
     return flags, figures
 
 

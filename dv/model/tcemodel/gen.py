@@ -18,7 +18,7 @@ BUILDS = {
 
 REGISTER_NAMES = {
     "ID": 0x000, "VERSION": 0x004, "CTRL": 0x008, "STATUS": 0x00C, "CFG0": 0x010, "CFG1": 0x014,
-    "CFG2": 0x018, "SIGMA2_FLOOR": 0x01C, "IDLE_LIMIT": 0x020, "COVER": 0x024,
+    "CFG2": 0x018, "SIGMA2_FLOOR": 0x01C, "IDLE_LIMIT": 0x020, "COVER": 0x024, "CFG3": 0x028,
     "IRQ_STATUS": 0x030, "IRQ_ENABLE": 0x034, "LAST_CAUSE": 0x038, "SEQ": 0x03C,
 }
 for _i, _name in enumerate(block_model.COUNTER_NAMES):
@@ -238,11 +238,15 @@ class Generator:
         for name, (pos, mask) in fields1.items():
             if name in step:
                 cfg1 = (cfg1 & ~(mask << pos)) | ((int(step[name]) & mask) << pos)
-        fields2 = dict(beta=(0, 0xFFFF), long_ratio=(16, 0xFF), gamma=(24, 0xFF))
+        fields2 = dict(beta=(0, 0xFFFF), long_ratio=(16, 0xFF))
         for name, (pos, mask) in fields2.items():
             if name in step:
                 cfg2 = (cfg2 & ~(mask << pos)) | ((int(step[name]) & mask) << pos)
         writes = [(0x010, cfg0), (0x014, cfg1), (0x018, cfg2)]
+
+        # CFG3 only when the step sets GAMMA
+        if "gamma" in step:
+            writes.append((0x028, int(step["gamma"]) & 0xFF))
         if "sigma2_floor" in step:
             mant, exp = step["sigma2_floor"]
             writes.append((0x01C, mant | (exp & 0xFF) << 16))

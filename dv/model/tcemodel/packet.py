@@ -6,7 +6,7 @@ from . import algo
 from . import fixed
 
 ID_VALUE = 0x54434531
-VERSION_VALUE = 0x00010000
+VERSION_VALUE = 0x00010001
 
 CAUSE_STREAMS = 1
 CAUSE_TONE_GAP = 2
@@ -26,10 +26,11 @@ IRQ_STRAY = 16
 SHADOW = {
     0x010: (0x00033337, 0x00023330),
     0x014: (0x003FFFFF, 0x00000100),
-    0x018: (0xFFFFFFFF, 0x00180600 | fixed.GAMMA_RESET << 24),
+    0x018: (0x00FFFFFF, 0x00180600),
     0x01C: (0x00FFFFFF, 0x00000000),
     0x020: (0x0000FFFF, 0x00000000),
     0x024: (0x0000FFFF, 0x00006CA0),
+    0x028: (0x000000FF, fixed.GAMMA_RESET),
 }
 for _word in range(16):
     SHADOW[0x100 + 4 * _word] = (0xFFFFFFFF, 0)
@@ -53,7 +54,8 @@ def config_from_registers(regs):
         n_log=cfg0 & 3, cp_eighth=bool(cfg0 >> 2 & 1), nrx=(cfg0 >> 4 & 3) + 1,
         nss=(cfg0 >> 8 & 3) + 1, nsym=(cfg0 >> 12 & 3) + 1, niter=(cfg0 >> 16 & 3) + 1,
         precursor=cfg1 & 0xFF, lmin=cfg1 >> 8 & 0xFF, out_scale=scale,
-        beta=cfg2 & 0xFFFF, long_ratio=cfg2 >> 16 & 0xFF, gamma=cfg2 >> 24 & 0xFF,
+        beta=cfg2 & 0xFFFF, long_ratio=cfg2 >> 16 & 0xFF,
+        gamma=regs[0x028] & 0xFF,
         sigma2_floor=fixed.float_from_bits(regs[0x01C]), idle_limit=regs[0x020] & 0xFFFF,
         cover=regs[0x024] & 0xFFFF,
         tone_map=[regs[0x100 + 4 * w] for w in range(16)],

@@ -226,12 +226,41 @@ def check_detector(tally, rng):
     flags, figures = fixed.detect(yi, yq, erase, used, 4, 12)
     tally.check(figures[0]["kept_count"] == 0 and not flags.any(), "detector with no kept tone")
 
-    # Kept tones of zero power flag every other tone but never every known tone.
+    # Kept tones of zero power flag nothing.
     yi = np.zeros((1, 1, size), dtype=np.int64)
     yi[0, 0, 7] = 50
     flags, figures = fixed.detect(yi, yq[:1], clear[:1], used, 1, 1)
-    tally.check(list(np.flatnonzero(flags[0])) == [7] and figures[0]["kept_sum"] == 0,
-                "detector with a zero kept sum")
+    tally.check(not flags.any() and figures[0]["kept_sum"] == 0, "detector with a zero kept sum")
+
+    # A nearly silent antenna: one sample of (1, 0) on each of 12 tones.
+    yi = np.zeros((4, 1, size), dtype=np.int64)
+    yi[0, 0, 1:13] = 1
+    flags, figures = fixed.detect(yi, yq, clear, used, 4, 12)
+    tally.check(not flags.any() and figures[0]["kept_count"] == 40, "detector on a silent antenna")
+
+    # Eight equal taps of 100 fit the prefix. Their main lobe at tones 1 to 3
+    # and 61 to 63 passes the test against the mean but not the local one.
+    standard = stim.standard_used(0)
+    lobe = np.fft.fft(np.r_[np.full(8, 100.0), np.zeros(size - 8)]) * standard
+    cover = fixed.cover_matrix(0x6CA0)[0, :4]
+    yi = np.rint(np.outer(cover, lobe.real)).astype(np.int64)[:, None, :]
+    yq = np.rint(np.outer(cover, lobe.imag)).astype(np.int64)[:, None, :]
+    flags, figures = fixed.detect(yi, yq, clear, standard, 4, 12)
+    power = fixed.tone_power(yi, yq, 4)[0]
+    above = power * figures[0]["kept_count"] > 12 * figures[0]["kept_sum"]
+    tally.check(list(np.flatnonzero(above)) == [1, 2, 3, 61, 62, 63] and not flags.any(),
+                "detector on eight equal taps")
+    yq = np.zeros((4, 1, size), dtype=np.int64)
+
+    # A tone flagged on one antenna is flagged on every antenna that knows it.
+    yi = np.full((4, 4, size), 100, dtype=np.int64)
+    yi[:, 2, 30] = 1000
+    erase = np.zeros((4, 4, size), dtype=bool)
+    erase[3, 1, 30] = True
+    flags, figures = fixed.detect(yi, np.zeros_like(yi), erase, used, 4, 12)
+    tally.check([list(np.flatnonzero(row)) for row in flags] == [[30], [], [30], [30]]
+                and [int(f["own"].sum()) for f in figures] == [0, 0, 1, 0],
+                "detector shares a flag between antennas")
 
     # Rails on every sample fit the sums, and random input never flags every known tone.
     rails = np.full((4, 4, 512), -2048, dtype=np.int64)
@@ -247,10 +276,12 @@ def check_detector(tally, rng):
         yq = np.rint(rng.standard_normal((nsym, 4, 64)) * scale).clip(-2048, 2047).astype(np.int64)
         erase = rng.random((nsym, 4, 64)) < 0.3 * rng.random()
         used = rng.random(64) < rng.random()
-        flags, _ = fixed.detect(yi, yq, erase, used, nsym, gamma)
+        flags, figures = fixed.detect(yi, yq, erase, used, nsym, gamma)
         known = used[None, :] & ~erase.any(axis=0)
-        emptied += int(np.sum(known.any(axis=1) & ~(known & ~flags).any(axis=1)))
-    tally.check(emptied == 0, "detector leaves a known tone on every antenna")
+        own = np.array([figure["own"] for figure in figures])
+        emptied += int(np.sum(known.any(axis=1) & ~(known & ~own).any(axis=1)))
+        emptied += int(np.sum(flags & ~known))
+    tally.check(emptied == 0, "the own flags leave a known tone on every antenna")
 
     # A jammed packet: flags on every antenna below Nrx, fewer known tones
     # from iteration 1, and the same flags in both modes.
