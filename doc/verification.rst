@@ -226,8 +226,10 @@ link record is compared with that mode's L.
      - RTL NMSE with the interferer less RTL NMSE without it
      - 1 dB at every point
 
-The interferer is 20 dB above the signal power per receive tone, on used
-tones drawn per packet, with a random phase on each symbol and antenna. At a
+The interferer is 20 dB above the signal power per receive tone on every
+antenna, on used tones drawn per packet, with a random phase on each symbol
+and antenna. This fixed level is the figure of record. With ``--faded`` the
+level is Rayleigh-faded per antenna instead, with the same mean. At a
 backoff of 8 it is clipped at the input rails. A jammed run replays the
 channels, noise and training of the accuracy run at the same point, so the
 difference shows the effect of the interferer alone.
@@ -268,6 +270,20 @@ missing, cut short or malformed.
    * - ``--sim``
      - none
      - an existing testbench binary, used instead of a new build
+   * - ``--model``
+     - off
+     - takes the bit-accurate model's packets in place of the RTL's, with no
+       build, so the figures are the model's alone
+   * - ``--gamma``
+     - reset
+     - ``GAMMA`` of every run, written to ``CFG3``
+   * - ``--faded``
+     - off
+     - gives each interferer tone a Rayleigh gain per antenna, fixed over the
+       symbols, with the same mean power
+   * - ``--interference-only``
+     - off
+     - runs the interference points and their clean runs alone
 
 Results
 ~~~~~~~

@@ -36,7 +36,7 @@ BACKOFF = 8.0
 REGISTERS = dict(cp_eighth=0, nrx=NRX, nss=NSS, nsym=NSYM, niter=NITER, precursor=0, lmin=1,
                  out_scale=0, beta=0x600, long_ratio=0x18, sigma2_floor=[0, 0], cover=0x6CA0)
 REGISTER_WORDS = (("CFG0", 0x010), ("CFG1", 0x014), ("CFG2", 0x018), ("SIGMA2_FLOOR", 0x01C),
-                  ("COVER", 0x024))
+                  ("COVER", 0x024), ("CFG3", 0x028))
 
 INTERFERER_DB = 20.0
 INTERFERER_TONES = (1, 2, 3, 4)
@@ -99,7 +99,7 @@ def point_seed(seed, point, *extra):
     return [seed, point.n_log, point.taps, int(round(point.snr * 10))] + list(extra)
 
 
-def generate(point, seed, folder, gamma=None):
+def generate(point, seed, folder, gamma=None, faded=False):
     """Writes script and expected files; returns truth and double-model data per packet."""
     training = stim.random_training(np.random.default_rng(point_seed(seed, point)))
     case = dict(seed=seed, builds=["default"])
@@ -128,7 +128,8 @@ def generate(point, seed, folder, gamma=None):
             tone_rng = np.random.default_rng(point_seed(seed, point, index, point.tones, 7))
             tones = sorted(int(k) for k in tone_rng.choice(used, point.tones, replace=False))
             interferers = [(tones, INTERFERER_DB)]
-        yi, yq, erase, truth = stim.receive(rng, cfg, response, point.snr, BACKOFF, interferers)
+        yi, yq, erase, truth = stim.receive(rng, cfg, response, point.snr, BACKOFF, interferers,
+                                            faded=faded)
         double = algo.estimate_packet(cfg, yi, yq, erase, excision_en=True, double=True)
         records.append(dict(
             truth=truth.reshape(LINKS, cfg.size),
@@ -288,7 +289,8 @@ def run_point(task):
     started = time.time()
     result = dict(point=point, error=None)
     try:
-        cfg, used, records, registers = generate(point, options["seed"], folder, options["gamma"])
+        cfg, used, records, registers = generate(point, options["seed"], folder, options["gamma"],
+                                                 options["faded"])
         expected = read_dump(folder / "expected.txt")
         if options["binary"] is None:
             # model alone: the bit-accurate model's packets stand for the RTL's
@@ -556,6 +558,10 @@ def main(argv=None):
     parser.add_argument("--model", action="store_true",
                         help="take the bit-accurate model's output instead of the RTL's, no build")
     parser.add_argument("--gamma", type=int, help="GAMMA for every run instead of its reset value")
+    parser.add_argument("--faded", action="store_true",
+                        help="Rayleigh-fade the interferer on each antenna, same mean level")
+    parser.add_argument("--interference-only", action="store_true",
+                        help="run the interference points and their clean runs only")
     parser.add_argument("--interference-snrs", default="all",
                         help="comma-separated SNR points of the interference run, or 'all'")
     args = parser.parse_args(argv)
@@ -580,6 +586,12 @@ def main(argv=None):
           % ("bit-accurate model alone" if args.model else "RTL", NITER))
     print("%d packets of %d links per point (%d channels), seed %d, %d jobs"
           % (packets, LINKS, packets * LINKS, args.seed, args.jobs))
+    print("interferer: %g dB above the signal, %s"
+          % (INTERFERER_DB, "Rayleigh-faded per antenna and tone, same mean" if args.faded
+             else "the same level on every antenna"))
+    if args.interference_only:
+        print("interference points only: accuracy and tap count on the %d-tap profile alone"
+              % INTERFERENCE_PROFILE)
     print()
 
     binary = None
@@ -594,8 +606,9 @@ def main(argv=None):
             print("accept: %s is missing" % binary)
             return 1
 
+    profiles = (INTERFERENCE_PROFILE,) if args.interference_only else PROFILE_TAPS
     accuracy_points = [Point(n_log, taps, snr, 0, packets)
-                       for n_log in SIZES for taps in PROFILE_TAPS for snr in SNRS]
+                       for n_log in SIZES for taps in profiles for snr in SNRS]
     clean_keys = {(p.n_log, p.snr) for p in accuracy_points if p.taps == INTERFERENCE_PROFILE}
     extra_clean = [Point(n_log, INTERFERENCE_PROFILE, snr, 0, packets)
                    for n_log in SIZES for snr in jam_snrs if (n_log, snr) not in clean_keys]
@@ -603,7 +616,7 @@ def main(argv=None):
                      for n_log in SIZES for snr in jam_snrs for tones in INTERFERER_TONES]
 
     options = dict(run_dir=str(run_dir), seed=args.seed, binary=str(binary) if binary else None,
-                   timeout=args.timeout, gamma=args.gamma)
+                   timeout=args.timeout, gamma=args.gamma, faded=args.faded)
     points = accuracy_points + extra_clean + jammed_points
     with multiprocessing.Pool(args.jobs) as pool:
         results = {}

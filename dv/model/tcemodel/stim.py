@@ -82,7 +82,7 @@ def frequency_response(response):
 # Received training
 
 def receive(rng, cfg, response, snr_db=30.0, backoff=8.0, interferers=(), erase=None,
-            amplitude=None, clip=True):
+            amplitude=None, clip=True, faded=False):
     """Quantized receive tones for one packet.
 
     Returns yi, yq, erase flags (Nsym, 4, N) and the true response of every
@@ -131,7 +131,12 @@ def receive(rng, cfg, response, snr_db=30.0, backoff=8.0, interferers=(), erase=
                 pattern = np.asarray(signs, dtype=float)
                 pattern = pattern[:cfg.nsym, None] if pattern.ndim == 1 else pattern.T[:cfg.nsym]
                 phase = pattern * np.exp(2j * np.pi * rng.random(4))[None, :]
-            full[:, :, k] += level * phase * reached[None, :]
+            if faded:
+                # Rayleigh gain per antenna, fixed over the symbols, same mean power
+                fade = np.abs(rng.standard_normal(4) + 1j * rng.standard_normal(4)) / np.sqrt(2)
+                full[:, :, k] += level * phase * (reached * fade)[None, :]
+            else:
+                full[:, :, k] += level * phase * reached[None, :]
 
     yi = np.rint(full.real).astype(np.int64)
     yq = np.rint(full.imag).astype(np.int64)
