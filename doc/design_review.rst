@@ -259,3 +259,76 @@ Sequencer reading
        a mixed pattern, and noise-only packets.
      - ``latency_worst_n64``, ``latency_worst_n512``,
        ``latency_worst_no_excision``, ``latency_excision``
+
+Jammed-tone detector
+--------------------
+
+The detector before iteration 1 was reviewed as a change to the architecture,
+by working cases through its rule and hardware plan. The rule was then
+changed, and the changed version waits for its own review. Tests named here
+that do not exist yet are those the detector's RTL will bring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The scans read the known bits through the LS port's flag mask, so a
+       packet's scans saw the previous packet's flags. Of three packets
+       jammed on the same tones, the second was unprotected, and after reset
+       the flag file held random rows.
+     - high
+     - The scans take ingest's known bits before the mask. The mask is
+       cleared when DETECT starts and set by its done pulse.
+     - ``detect_back_to_back``
+   * - D2
+     - Eight equal taps of 100 at N = 64, one stream, no noise: tones 1 to 3
+       and 61 to 63 exceed 12 times the censored mean and were flagged.
+     - high
+     - A tone must also exceed ``GAMMA`` times the mean of its kept
+       neighbours four to seven tones away. Equal taps over 3/16 of N or more
+       are still flagged, a known issue.
+     - model self-test, ``make model MODEL_ARGS=--detector``,
+       ``detect_clean``
+   * - D3
+     - An interferer 20 dB above the signal on average but Rayleigh-faded
+       per antenna was found on 84 to 90% of its antenna tones.
+     - medium
+     - A tone raised on any antenna is flagged on every antenna that knows
+       it. The acceptance runs state their interferer model.
+     - ``make accept ACCEPT_ARGS="--model --faded"``,
+       ``detect_interferers``
+   * - D4
+     - Software written for version 0x00010000 that writes ``CFG2`` would
+       write ``GAMMA`` = 0 and turn the detector off unseen.
+     - medium
+     - ``GAMMA`` is in the new register ``CFG3``, and ``VERSION`` reads
+       0x00010001.
+     - ``registers_reset_values``, ``registers_pslverr``,
+       ``detect_legacy``
+   * - D5
+     - A nearly silent antenna (one sample of (1, 0) on each of 12 tones)
+       had ``Pkept`` = 0 and all 12 tones flagged.
+     - low
+     - An antenna with ``Pkept`` = 0 raises no tone.
+     - model self-test, ``detect_corners``
+   * - D6
+     - The text said NO_TONES comes from erasures alone, but an excision
+       pass can remove the last known tones of a link.
+     - low
+     - "Known tones" names erasures, flags and the excision pass.
+     - ``detect_shared``, ``excise_every_tone``
+   * - D7
+     - The tone counts of the model figures were said to be 1/16 of the
+       runs, and the one-symbol false-flag rate left out the censoring.
+     - low
+     - The counts were right, since a point's 208 channels are the links of
+       52 antennas (13 packets of four antennas and four streams), but did
+       not say what they counted. Every table now does. The rate is
+       corrected for the censoring.
+     - ``make model MODEL_ARGS=--detector``

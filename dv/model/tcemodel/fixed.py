@@ -541,7 +541,8 @@ def detect(yi, yq, erase, used, nsym, gamma, shared=True):
         if kept_sum > 0:
             own[r] = known[r] & above_mean & above_local
         figures.append(dict(samples=samples, sample_sum=sample_sum, kept_count=kept_count,
-                            kept_sum=kept_sum, own=own[r].copy()))
+                            kept_sum=kept_sum, near_sum=local_sum, near_count=local_count,
+                            own=own[r].copy()))
 
     # a tone flagged on one antenna is flagged on every antenna that knows it
     if shared:

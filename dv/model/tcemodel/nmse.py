@@ -170,13 +170,16 @@ def detector_level_table(packets, seed):
 
 
 def detector_margin_table(packets, seed):
-    """Largest clean-tone and smallest interferer-tone ratio to the censored mean."""
-    print("Detector margin: S(k) M / Z of clean tones and of 20 dB interferer tones (four tones),")
-    print("4x4, four symbols, %d packets per profile (5, 8 and 12 taps) and point" % packets)
-    print("%5s %5s %12s %12s" % ("N", "SNR", "clean max", "jammed min"))
+    """Largest clean-tone and smallest interferer-tone ratios to the censored and neighbour means."""
+    print("Detector margin: Ptone over the censored mean (mean), and the smaller of that and Ptone")
+    print("over the neighbour mean (both), for clean tones and 20 dB interferer tones (four tones),")
+    print("4x4, four symbols, %d packets per profile (5, 8 and 12 taps) and point; a tone is raised"
+          % packets)
+    print("when both exceeds GAMMA")
+    print("%5s %5s %12s %12s %12s" % ("N", "SNR", "clean mean", "clean both", "jammed both"))
     for n_log in (0, 3):
         for snr in (0.0, 10.0, 20.0, 30.0):
-            clean_max = 0.0
+            clean_max = clean_both = 0.0
             jammed_min = math.inf
             for taps in PROFILE_TAPS:
                 for cfg, tones, clean, jammed in detector_packets(n_log, snr, packets, seed,
@@ -186,12 +189,20 @@ def detector_margin_table(packets, seed):
                         _, figures = fixed.detect(samples[0], samples[1], samples[2], cfg.used(), 4, 12)
                         power = fixed.tone_power(samples[0], samples[1], 4)
                         for r in range(4):
-                            ratio = power[r] * figures[r]["kept_count"] / figures[r]["kept_sum"]
+                            figure = figures[r]
+                            ratio = power[r] * figure["kept_count"] / figure["kept_sum"]
+                            near = np.where(figure["near_sum"] > 0,
+                                            power[r] * figure["near_count"]
+                                            / np.maximum(figure["near_sum"], 1), 0.0)
+                            near[(figure["near_sum"] == 0) & (figure["near_count"] > 0)] = math.inf
+                            both = np.minimum(ratio, near)
                             if is_jammed:
-                                jammed_min = min(jammed_min, float(ratio[tones].min()))
+                                jammed_min = min(jammed_min, float(both[tones].min()))
                             else:
                                 clean_max = max(clean_max, float(ratio[known[r]].max()))
-            print("%5d %5g %12.2f %12.2f" % (64 << n_log, snr, clean_max, jammed_min))
+                                clean_both = max(clean_both, float(both[known[r]].max()))
+            print("%5d %5g %12.2f %12.2f %12.2f" % (64 << n_log, snr, clean_max, clean_both,
+                                                     jammed_min))
     print()
 
 
@@ -211,26 +222,102 @@ def detector_width_table(packets, seed):
     print()
 
 
-def detector_format_table(packets, seed):
-    """Clean tones flagged per antenna for each symbol and stream count."""
-    print("Detector on clean channels: tones flagged per 1,000 antennas, four antennas, 5-tap profile,")
-    print("%d packets per point; the 5-tap profile fades most across the tones" % packets)
-    print("%5s %5s %4s %4s %8s %8s %8s" % ("N", "SNR", "Nsym", "Nss", "antennas", "flagged", "per 1000"))
+def detector_clean_table(packets, seed):
+    """Clean tones flagged per antenna, per stream and symbol count, profile, size and SNR."""
+    print("Detector on clean channels: 4 antennas, %d packets per point (%d antennas), GAMMA 12,"
+          % (packets, 4 * packets))
+    print("shared flags; flagged: clean antenna tones flagged, of all known antenna tones;")
+    print("antennas: antennas with at least one flagged tone")
+    print("%5s %4s %4s %7s %5s %10s %8s %9s" % ("N", "Nsym", "Nss", "profile", "SNR", "tones",
+                                              "flagged", "antennas"))
+    totals = {}
     for n_log in (0, 3):
+        for nsym, nss in ((4, 1), (4, 2), (4, 4), (1, 1), (2, 2)):
+            cfg = algo.Config(n_log=n_log, nss=nss, nsym=nsym)
+            cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+            for taps in PROFILE_TAPS:
+                for snr in (0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0):
+                    flagged = antennas = tones = 0
+                    for index in range(packets):
+                        rng = np.random.default_rng([seed, 81, n_log, nsym, nss, taps, int(snr), index])
+                        cfg.training = stim.random_training(rng)
+                        response = stim.channel_taps(rng, 4, nss, taps, cfg.size)
+                        yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0)
+                        flags, _ = fixed.detect(yi, yq, erase, cfg.used(), nsym, 12)
+                        flagged += int(flags.sum())
+                        antennas += int(flags.any(axis=1).sum())
+                        tones += 4 * int(cfg.used().sum())
+                    key = (64 << n_log, nsym, nss)
+                    total = totals.setdefault(key, [0, 0, 0])
+                    total[0] += tones
+                    total[1] += flagged
+                    total[2] += antennas
+                    print("%5d %4d %4d %7d %5g %10d %8d %9d" % (64 << n_log, nsym, nss, taps, snr,
+                                                              tones, flagged, antennas))
+    print("Totals over the three profiles and seven SNR points:")
+    for (size, nsym, nss), (tones, flagged, antennas) in totals.items():
+        print("%5d %4d %4d %10d antenna tones, %d flagged, %d of %d antennas with a flag"
+              % (size, nsym, nss, tones, flagged, antennas, 4 * 21 * packets))
+    print()
+
+
+def detector_equal_tap_table(seed):
+    """Clean tones flagged on channels of equal in-phase taps, one stream, four symbols."""
+    print("Detector on equal-tap channels: one stream, four symbols, taps of equal amplitude and phase,")
+    print("tone rms at full scale / 8, one antenna; flagged tones without noise and at 30 dB")
+    print("%5s %5s %8s %8s" % ("N", "taps", "no noise", "30 dB"))
+    for n_log in (0, 3):
+        cfg = algo.Config(n_log=n_log, nss=1, nsym=4, nrx=1)
+        cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+        cfg.training = stim.random_training(np.random.default_rng([seed, 82]))
+        size = cfg.size
+        for taps in sorted({1, 2, 4, 8, 12, 16, size // 16, size // 8, size // 4}):
+            response = np.zeros((1, 1, size), dtype=complex)
+            response[0, 0, :taps] = 1.0 / np.sqrt(taps)
+            cells = []
+            for snr in (300.0, 30.0):
+                rng = np.random.default_rng([seed, 83, n_log, taps])
+                yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0)
+                flags, _ = fixed.detect(yi[:, :1], yq[:, :1], erase[:, :1], cfg.used(), 4, 12)
+                cells.append(int(flags.sum()))
+            print("%5d %5d %8d %8d" % (size, taps, cells[0], cells[1]))
+    print()
+
+
+def detector_interferer_table(packets, seed):
+    """Interferer tones flagged, same level or Rayleigh-faded per antenna, own and shared flags."""
+    print("Detector on four 20 dB interferer tones, 4x4, four symbols, 8-tap profile, %d packets"
+          % packets)
+    print("per point (%d interferer antenna tones); own: each antenna's own flags, shared: after"
+          % (16 * packets))
+    print("sharing; false: other antenna tones flagged after sharing")
+    print("%5s %5s %7s %9s %8s %8s %8s" % ("N", "SNR", "fading", "tones", "own", "shared", "false"))
+    for n_log in (0, 3):
+        cfg = algo.Config(n_log=n_log)
+        cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+        used = np.flatnonzero(cfg.used())
         for snr in (0.0, 10.0, 30.0):
-            for nsym, nss in ((1, 1), (2, 1), (2, 2), (4, 1), (4, 4)):
-                cfg = algo.Config(n_log=n_log, nss=nss, nsym=nsym)
-                cfg.tone_map = stim.map_words(stim.standard_used(n_log))
-                flagged = 0
-                for index in range(packets):
-                    rng = np.random.default_rng([seed, 79, n_log, int(snr * 10), nsym, nss, index])
-                    cfg.training = stim.random_training(rng)
-                    response = stim.channel_taps(rng, 4, nss, 5, cfg.size)
-                    yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0)
-                    flags, _ = fixed.detect(yi, yq, erase, cfg.used(), nsym, 12)
-                    flagged += int(flags.sum())
-                print("%5d %5g %4d %4d %8d %8d %8.2f" % (64 << n_log, snr, nsym, nss, 4 * packets,
-                                                        flagged, 1000.0 * flagged / (4 * packets)))
+            for faded in (False, True):
+                for adjacent in (False, True):
+                    own = shared = false = 0
+                    for index in range(packets):
+                        rng = np.random.default_rng([seed, 84, n_log, int(snr), faded, adjacent, index])
+                        cfg.training = stim.random_training(rng)
+                        response = stim.channel_taps(rng, 4, 4, 8, cfg.size)
+                        if adjacent:
+                            first = int(rng.integers(0, len(used) - 3))
+                            tones = [int(k) for k in used[first:first + 4]]
+                        else:
+                            tones = sorted(int(k) for k in rng.choice(used, 4, replace=False))
+                        yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0, [(tones, 20.0)],
+                                                        faded=faded)
+                        flags, figures = fixed.detect(yi, yq, erase, cfg.used(), 4, 12)
+                        own += sum(int(figure["own"][tones].sum()) for figure in figures)
+                        shared += int(flags[:, tones].sum())
+                        false += int(flags.sum()) - int(flags[:, tones].sum())
+                    print("%5d %5g %7s %9s %8d %8d %8d" % (
+                        64 << n_log, snr, "Rayleigh" if faded else "none",
+                        "adjacent" if adjacent else "random", own, shared, false))
     print()
 
 
@@ -282,7 +369,9 @@ def main(argv=None):
         detector_level_table(packets, args.seed)
         detector_margin_table(packets, args.seed)
         detector_width_table(packets, args.seed)
-        detector_format_table(20 * packets, args.seed)
+        detector_clean_table(4 * packets, args.seed)
+        detector_equal_tap_table(args.seed)
+        detector_interferer_table(4 * packets, args.seed)
         detector_erasure_table(4 * packets, args.seed)
         return 0
     snrs = [0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0]
