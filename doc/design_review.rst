@@ -291,8 +291,9 @@ that do not exist yet are those the detector's RTL will bring.
        and 61 to 63 exceed 12 times the censored mean and were flagged.
      - high
      - A tone must also exceed ``GAMMA`` times the mean of its kept
-       neighbours four to seven tones away. Equal taps over 3/16 of N or more
-       are still flagged, a known issue.
+       neighbours four to seven tones away. Equal taps spread over 12 or
+       more taps at N = 64, or 32 or more at N = 512, are still flagged, a
+       known issue.
      - model self-test, ``make model MODEL_ARGS=--detector``,
        ``detect_clean``
    * - D3

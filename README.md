@@ -183,14 +183,20 @@ feature or check not yet built.
   | 512 | 25 dB | +1.54 | +1.80 | +2.01 | +2.40 |
   | 512 | 30 dB | +1.66 | +2.15 | +2.32 | +2.63 |
 
-- The jammed-tone detector (`GAMMA`, reset 12) is in the specification
-  and the model but not yet in the RTL, which still reads `CFG2` bits
-  31:24 as zero and flags no tone. `interferers` and
-  `registers_reset_values` now expect the detector, so they cannot pass on
-  this RTL, and neither can the bit-exact check of the jammed runs of
-  `make accept`. None of them has been run on it.
-  On the model alone (`make accept ACCEPT_ARGS=--model`) the interference
-  figure is met at all 56 points, worst +0.77 dB.
+- The jammed-tone detector (`GAMMA` in `CFG3`, reset 12) is in the
+  specification and the model but not yet in the RTL, which has no `CFG3`
+  (an access gives PSLVERR), reads `VERSION` as 0x00010000 and flags no
+  tone. `interferers`, `registers_reset_values`, `registers_pslverr`,
+  `latency_worst_n64` and `latency_worst_n512` now expect the detector or
+  `CFG3`, so they cannot pass on this RTL, and neither can the bit-exact
+  check of the jammed runs of `make accept`. None of them has been run on
+  it. On the model alone (`make accept ACCEPT_ARGS=--model`) the
+  interference figure is met at all 56 points, worst +0.77 dB, and also
+  with an interferer faded per antenna (`ACCEPT_ARGS="--model --faded"`).
+- The detector flags the main lobe of a clean channel of equal taps spread
+  over 12 or more taps at N = 64 or 32 or more at N = 512, at 2 to 8 tones
+  (`make model MODEL_ARGS=--detector`). The exponential profiles gave no
+  flag with four symbols.
 - On clean channels at N = 512 and 0 to 10 dB, about 0.8 tones per link are
   excised at the reset BETA, and each costs the link a restart.
 - `basic_4x4_n64` has not yet run on the netlist. The Verilator build of the
