@@ -6,7 +6,7 @@ from . import algo
 from . import fixed
 
 ID_VALUE = 0x54434531
-VERSION_VALUE = 0x00010000
+VERSION_VALUE = 0x00010001
 
 CAUSE_STREAMS = 1
 CAUSE_TONE_GAP = 2
@@ -30,6 +30,7 @@ SHADOW = {
     0x01C: (0x00FFFFFF, 0x00000000),
     0x020: (0x0000FFFF, 0x00000000),
     0x024: (0x0000FFFF, 0x00006CA0),
+    0x028: (0x000000FF, fixed.GAMMA_RESET),
 }
 for _word in range(16):
     SHADOW[0x100 + 4 * _word] = (0xFFFFFFFF, 0)
@@ -54,6 +55,7 @@ def config_from_registers(regs):
         nss=(cfg0 >> 8 & 3) + 1, nsym=(cfg0 >> 12 & 3) + 1, niter=(cfg0 >> 16 & 3) + 1,
         precursor=cfg1 & 0xFF, lmin=cfg1 >> 8 & 0xFF, out_scale=scale,
         beta=cfg2 & 0xFFFF, long_ratio=cfg2 >> 16 & 0xFF,
+        gamma=regs[0x028] & 0xFF,
         sigma2_floor=fixed.float_from_bits(regs[0x01C]), idle_limit=regs[0x020] & 0xFFFF,
         cover=regs[0x024] & 0xFFFF,
         tone_map=[regs[0x100 + 4 * w] for w in range(16)],
@@ -334,6 +336,7 @@ def header_words(packet):
     beat1 = 0
     for a in range(cfg.nrx):
         beat1 |= fixed.float_to_bits(result["noise"][a]) << (32 * a)
+        beat1 |= min(result["flagged"][a], 0xFF) << (32 * a + 24)
     records = []
     for link in result["links"]:
         records.append(link["taps"] | link["flags"] << 8 | link["excised"] << 12)
