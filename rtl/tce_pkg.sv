@@ -57,7 +57,7 @@ package tce_pkg;
 
   // Identification
   localparam logic [31:0] TCE_ID = 32'h5443_4531;
-  localparam logic [31:0] TCE_VERSION = 32'h0001_0000;
+  localparam logic [31:0] TCE_VERSION = 32'h0001_0001;
 
   // Samples and words
   typedef logic signed [MANT_W-1:0] mant_t;
@@ -142,6 +142,7 @@ package tce_pkg;
     logic [TAP_W-1:0] lmin;
     logic signed [5:0] out_scale;
     logic [15:0] beta;
+    logic [7:0] gamma;
     logic [7:0] long_ratio;
     float_t sigma2_floor;
     logic [15:0] idle_limit;
@@ -176,6 +177,14 @@ package tce_pkg;
     logic [COUNT_W-1:0] used_count;
     despread_t [NSS_MAX-1:0] despread;
   } ingest_meta_t;
+
+  // Jammed-tone detector result for the PROCESS bank, valid from the done
+  // pulse until the next start
+  typedef struct packed {
+    logic [NRX_MAX-1:0][COUNT_W-1:0] known_count;
+    logic [NRX_MAX-1:0][TONE_W-1:0] last_known;
+    logic [NRX_MAX-1:0][7:0] flag_count;
+  } detect_result_t;
 
   // Per-link result, held per bank by tce_seq and read by tce_out
   typedef struct packed {
