@@ -8,7 +8,8 @@
 module tce_ingest
   import tce_pkg::*;
 #(
-    parameter int NUM_BANKS = 2
+    parameter int NUM_BANKS   = 2,
+    parameter int EXCISION_EN = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -61,6 +62,12 @@ module tce_ingest
 
     // Per-bank record, valid while the bank is QUEUED or later
     output ingest_meta_t [NUM_BANKS-1:0] o_meta,
+
+    // Jammed-tone detector on the PROCESS bank
+    input  logic           i_process_start,
+    input  logic           i_detect_start,
+    output logic           o_detect_done,
+    output detect_result_t o_detect,
 
     // Events
     output logic   o_cause_valid,
@@ -763,5 +770,28 @@ module tce_ingest
   a_only_final_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_queue |-> $past(forward_final, 7) && $past(bank_r, 7) == o_queue_bank);
+
+  // Detector placeholder: no tone flagged, done in the next cycle
+  logic detect_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      detect_done_r <= 1'b0;
+    end else begin
+      detect_done_r <= i_detect_start;
+    end
+  end
+
+  assign o_detect_done = EXCISION_EN != 0 && detect_done_r;
+  always_comb begin
+    o_detect = '0;
+    o_detect.known_count = o_meta[i_process_bank].known_count;
+    o_detect.last_known = o_meta[i_process_bank].last_known;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_detect;
+  assign unused_detect = i_process_start;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

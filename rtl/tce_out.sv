@@ -28,6 +28,9 @@ module tce_out
     input logic         [NUM_BANKS-1:0][       15:0] i_bank_seq,
     input link_result_t [NUM_BANKS-1:0][  LINKS-1:0] i_link_result,
     input float_t       [NUM_BANKS-1:0][NRX_MAX-1:0] i_antenna_noise,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input flag_count_t  [NUM_BANKS-1:0]              i_flag_count,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Estimate reads from the DRAIN bank, one address for all four macros
     output logic        o_est_rd_en,

@@ -180,10 +180,12 @@ package tce_pkg;
 
   // Jammed-tone detector result for the PROCESS bank, valid from the done
   // pulse until the next start
+  typedef logic [NRX_MAX-1:0][7:0] flag_count_t;
+
   typedef struct packed {
     logic [NRX_MAX-1:0][COUNT_W-1:0] known_count;
     logic [NRX_MAX-1:0][TONE_W-1:0] last_known;
-    logic [NRX_MAX-1:0][7:0] flag_count;
+    flag_count_t flag_count;
   } detect_result_t;
 
   // Per-link result, held per bank by tce_seq and read by tce_out

@@ -63,9 +63,17 @@ module tce_seq
     input  logic                    i_antenna_valid,
     input  float_t    [NRX_MAX-1:0] i_antenna_noise,
 
+    // Jammed-tone detector
+    output logic           o_detect_start,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           i_detect_done,
+    input  detect_result_t i_detect,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Results per bank, read by the output
     output link_result_t [NUM_BANKS-1:0][  LINKS-1:0] o_link_result,
-    output float_t       [NUM_BANKS-1:0][NRX_MAX-1:0] o_antenna_noise
+    output float_t       [NUM_BANKS-1:0][NRX_MAX-1:0] o_antenna_noise,
+    output flag_count_t  [NUM_BANKS-1:0]              o_flag_count
 );
 
   localparam int LINK_COUNT_W = LINK_W + 1;
@@ -720,5 +728,9 @@ module tce_seq
         answers_r[l] <= 8 * (int'(niter_m1_r) + 1) - 2);
   end
 `endif
+
+  // Detector placeholder: never started
+  assign o_detect_start = 1'b0;
+  assign o_flag_count   = '0;
 
 endmodule

@@ -162,6 +162,12 @@ module tce_top
   link_result_t [NUM_BANKS-1:0][  LINKS-1:0] link_result;
   float_t       [NUM_BANKS-1:0][NRX_MAX-1:0] bank_antenna_noise;
 
+  // Jammed-tone detector
+  logic                                    detect_start;
+  logic                                    detect_done;
+  detect_result_t                          detect;
+  flag_count_t  [NUM_BANKS-1:0]            flag_count;
+
   // Output packet figures
   logic                                    pkt_done;
   logic         [         15:0]            pkt_sat;
@@ -214,7 +220,8 @@ module tce_top
   );
 
   tce_ingest #(
-      .NUM_BANKS(NUM_BANKS)
+      .NUM_BANKS  (NUM_BANKS),
+      .EXCISION_EN(EXCISION_EN)
   ) u_ingest (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -251,6 +258,10 @@ module tce_top
       .o_ls_value     (ls_value),
       .o_ls_known     (ls_known),
       .o_meta         (meta),
+      .i_process_start(process_start),
+      .i_detect_start (detect_start),
+      .o_detect_done  (detect_done),
+      .o_detect       (detect),
       .o_cause_valid  (cause_valid),
       .o_cause        (cause),
       .o_stray        (stray)
@@ -442,8 +453,12 @@ module tce_top
       .o_link_no_tones (link_no_tones),
       .i_antenna_valid (antenna_valid),
       .i_antenna_noise (antenna_noise),
+      .o_detect_start  (detect_start),
+      .i_detect_done   (detect_done),
+      .i_detect        (detect),
       .o_link_result   (link_result),
-      .o_antenna_noise (bank_antenna_noise)
+      .o_antenna_noise (bank_antenna_noise),
+      .o_flag_count    (flag_count)
   );
 
   tce_out #(
@@ -461,6 +476,7 @@ module tce_top
       .i_bank_seq     (bank_seq),
       .i_link_result  (link_result),
       .i_antenna_noise(bank_antenna_noise),
+      .i_flag_count   (flag_count),
       .o_est_rd_en    (est_rd_en),
       .o_est_rd_addr  (est_rd_addr),
       .i_est_rd_data  (est_rd_data),
