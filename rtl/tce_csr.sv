@@ -67,6 +67,7 @@ module tce_csr
   localparam waddr_t ADDR_SIGMA2_FLOOR = waddr_t'('h01C >> 2);
   localparam waddr_t ADDR_IDLE_LIMIT = waddr_t'('h020 >> 2);
   localparam waddr_t ADDR_COVER = waddr_t'('h024 >> 2);
+  localparam waddr_t ADDR_CFG3 = waddr_t'('h028 >> 2);
   localparam waddr_t ADDR_IRQ_STATUS = waddr_t'('h030 >> 2);
   localparam waddr_t ADDR_IRQ_ENABLE = waddr_t'('h034 >> 2);
   localparam waddr_t ADDR_LAST_CAUSE = waddr_t'('h038 >> 2);
@@ -104,12 +105,14 @@ module tce_csr
   localparam logic [31:0] SIGMA2_FLOOR_MASK = 32'h00FF_FFFF;
   localparam logic [31:0] IDLE_LIMIT_MASK = 32'h0000_FFFF;
   localparam logic [31:0] COVER_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] CFG3_MASK = 32'h0000_00FF;
   localparam logic [31:0] IRQ_MASK = 32'h0000_001F;
 
   localparam logic [31:0] CFG0_RESET = 32'h0002_3330;
   localparam logic [31:0] CFG1_RESET = 32'h0000_0100;
   localparam logic [31:0] CFG2_RESET = 32'h0018_0600;
   localparam logic [31:0] COVER_RESET = 32'h0000_6CA0;
+  localparam logic [31:0] CFG3_RESET = 32'h0000_000C;
 
   localparam int TAP_LIMIT = 128;
 
@@ -121,6 +124,7 @@ module tce_csr
     logic [31:0] sigma2_floor;
     logic [31:0] idle_limit;
     logic [31:0] cover_word;
+    logic [31:0] cfg3;
   } cfg_words_t;
 
   localparam cfg_words_t CFG_WORDS_RESET = '{
@@ -129,7 +133,8 @@ module tce_csr
       cfg2: CFG2_RESET,
       sigma2_floor: 32'h0,
       idle_limit: 32'h0,
-      cover_word: COVER_RESET
+      cover_word: COVER_RESET,
+      cfg3: CFG3_RESET
   };
 
   function automatic cfg_t cfg_of(input cfg_words_t words);
@@ -144,6 +149,7 @@ module tce_csr
     cfg.lmin = words.cfg1[15:8];
     cfg.out_scale = words.cfg1[21:16];
     cfg.beta = words.cfg2[15:0];
+    cfg.gamma = words.cfg3[7:0];
     cfg.long_ratio = words.cfg2[23:16];
     cfg.sigma2_floor.mant = words.sigma2_floor[15:0];
     cfg.sigma2_floor.exp = words.sigma2_floor[23:16];
@@ -266,6 +272,10 @@ module tce_csr
           current = shadow_cfg_r.cover_word;
           field_mask = COVER_MASK;
         end
+        ADDR_CFG3: begin
+          current = shadow_cfg_r.cfg3;
+          field_mask = CFG3_MASK;
+        end
         ADDR_IRQ_STATUS: begin
           current = 32'(irq_status_r);
           field_mask = IRQ_MASK;
@@ -369,6 +379,7 @@ module tce_csr
         ADDR_SIGMA2_FLOOR: shadow_cfg_r.sigma2_floor <= wr_value_r;
         ADDR_IDLE_LIMIT: shadow_cfg_r.idle_limit <= wr_value_r;
         ADDR_COVER: shadow_cfg_r.cover_word <= wr_value_r;
+        ADDR_CFG3: shadow_cfg_r.cfg3 <= wr_value_r;
         ADDR_IRQ_ENABLE: irq_enable_r <= wr_value_r[IRQ_BITS-1:0];
         default: ;
       endcase
@@ -509,6 +520,24 @@ module tce_csr
   a_event_wins_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (irq_status_r & irq_event_q) == irq_event_q);
+
+  // CFG3 takes any value, and GAMMA follows it into the active set and the banks
+  a_cfg3_no_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      capture && addr == ADDR_CFG3 |-> !access_error);
+
+  a_cfg3_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shadow_cfg_r.cfg3[31:8] == '0 && active_cfg_r.cfg3[31:8] == '0);
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_gamma_checks
+    a_gamma_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_commit && (NUM_BANKS == 1 || i_commit_bank == bank_t'(b)) |=>
+        bank_cfg_r[b].gamma == $past(
+        active_cfg_r.cfg3[7:0]
+    ));
+  end
 
   a_cause_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cause_valid |-> i_cause != CAUSE_NONE);
