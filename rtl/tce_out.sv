@@ -28,9 +28,7 @@ module tce_out
     input logic         [NUM_BANKS-1:0][       15:0] i_bank_seq,
     input link_result_t [NUM_BANKS-1:0][  LINKS-1:0] i_link_result,
     input float_t       [NUM_BANKS-1:0][NRX_MAX-1:0] i_antenna_noise,
-    /* verilator lint_off UNUSEDSIGNAL */
     input flag_count_t  [NUM_BANKS-1:0]              i_flag_count,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Estimate reads from the DRAIN bank, one address for all four macros
     output logic        o_est_rd_en,
@@ -144,6 +142,7 @@ module tce_out
   logic [15:0] seq;
   link_result_t [LINKS-1:0] link_result;
   float_t [NRX_MAX-1:0] antenna_noise;
+  flag_count_t flag_count;
 
   always_comb begin
     cfg = i_bank_cfg[0];
@@ -152,6 +151,7 @@ module tce_out
     seq = i_bank_seq[0];
     link_result = i_link_result[0];
     antenna_noise = i_antenna_noise[0];
+    flag_count = i_flag_count[0];
     for (int b = 1; b < NUM_BANKS; b++) begin
       if (bank_r == bank_t'(b)) begin
         cfg = i_bank_cfg[b];
@@ -160,6 +160,7 @@ module tce_out
         seq = i_bank_seq[b];
         link_result = i_link_result[b];
         antenna_noise = i_antenna_noise[b];
+        flag_count = i_flag_count[b];
       end
     end
   end
@@ -468,7 +469,8 @@ module tce_out
     header_beat[0][89:80] = meta.used_count;
     for (int a = 0; a < NRX_MAX; a++) begin
       if (2'(a) <= cfg.nrx_m1) begin
-        header_beat[1][32*a+:32] = 32'(antenna_noise[a]);
+        header_beat[1][32*a+:24]   = 24'(antenna_noise[a]);
+        header_beat[1][32*a+24+:8] = flag_count[a];
       end
     end
     for (int l = 0; l < LINKS; l++) begin
@@ -642,6 +644,15 @@ module tce_out
   a_no_pause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_m_axis_tvalid && !(i_m_axis_tready && o_m_axis_tlast) |=> !i_rst_n || o_m_axis_tvalid);
+
+  // Flagged counts of the bank in header beat 1, zero above Nrx
+  for (genvar a = 0; a < NRX_MAX; a++) begin : g_flag_field
+    a_flag_field :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wide_beat_r.valid && wide_beat_r.header && wide_beat_r.index == 3'd1 |->
+        fifo_in.data[32*a+24+:8] == (a <= int'(cfg.nrx_m1) ?
+        i_flag_count[NUM_BANKS == 1 ? 0 : int'(bank_r)][a] : 8'd0));
+  end
 
   a_release_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
