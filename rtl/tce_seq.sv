@@ -1,7 +1,9 @@
 // Job sequencer: moves banks through PROCESS and runs every link's iterations.
-// Each link keeps a small record and steps through excision pass, inverse
-// feed, decision, forward feed, driven by the handshakes and by the engine
-// output, for exactly Niter iterations. Up to eight links hold a
+// When GAMMA is set, the jammed-tone detector in ingest runs first, and its
+// known counts seed the links in place of the ingest record. Each link keeps a
+// small record and steps through excision pass, inverse feed, decision,
+// forward feed, driven by the handshakes and by the engine output, for exactly
+// Niter iterations. Up to eight links hold a
 // work slot at once, and every cycle the two feed channels are offered a job
 // from whichever links are ready, so the engine input stays busy while other
 // links wait on the engine latency.
@@ -65,10 +67,8 @@ module tce_seq
 
     // Jammed-tone detector
     output logic           o_detect_start,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic           i_detect_done,
     input  detect_result_t i_detect,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Results per bank, read by the output
     output link_result_t [NUM_BANKS-1:0][  LINKS-1:0] o_link_result,
@@ -86,7 +86,8 @@ module tce_seq
     SEQ_RUN,
     SEQ_ANTENNA,
     SEQ_ANTENNA_WAIT,
-    SEQ_DONE
+    SEQ_DONE,
+    SEQ_DETECT
   } seq_state_e;
 
   typedef enum logic [2:0] {
@@ -140,6 +141,11 @@ module tce_seq
   logic                                         more_links_r;
   link_result_t [   NUM_BANKS-1:0][  LINKS-1:0] result_r;
   float_t       [   NUM_BANKS-1:0][NRX_MAX-1:0] antenna_r;
+  flag_count_t  [   NUM_BANKS-1:0]              flag_count_r;
+
+  // Known count and last known tone per antenna for the link starts
+  logic         [     NRX_MAX-1:0][COUNT_W-1:0] seed_known_r;
+  logic         [     NRX_MAX-1:0][ TONE_W-1:0] seed_last_r;
 
   // PROCESS bank
   /* verilator lint_off UNUSEDSIGNAL */
@@ -159,6 +165,10 @@ module tce_seq
     assign cfg  = i_bank_cfg[i_process_bank];
     assign meta = i_meta[i_process_bank];
   end
+
+  logic detect_on;
+
+  assign detect_on = EXCISION_EN != 0 && cfg.gamma != '0;
 
   always_comb begin
     process_busy = 1'b0;
@@ -361,8 +371,8 @@ module tce_seq
       if (start_link && next_link_r[LINK_W-1:0] == LINK_W'(l)) begin
         rec.ant = next_ant_r;
         rec.stream = next_stream_r;
-        rec.known_count = meta.known_count[next_ant_r];
-        rec.last_known = meta.last_known[next_ant_r];
+        rec.known_count = seed_known_r[next_ant_r];
+        rec.last_known = seed_last_r[next_ant_r];
         rec.interp = 1'b1;
         rec.remaining = ITER_W'(niter_m1_r);
         if (start_empty) begin
@@ -465,7 +475,8 @@ module tce_seq
     case (state_r)
       SEQ_IDLE: if (i_queued_valid && !process_busy && i_xform_idle) state_nxt = SEQ_START;
       SEQ_START: state_nxt = SEQ_INIT;
-      SEQ_INIT: state_nxt = SEQ_RUN;
+      SEQ_INIT: state_nxt = detect_on ? SEQ_DETECT : SEQ_RUN;
+      SEQ_DETECT: if (i_detect_done) state_nxt = SEQ_RUN;
       SEQ_RUN: if (all_done) state_nxt = SEQ_ANTENNA;
       SEQ_ANTENNA: state_nxt = SEQ_ANTENNA_WAIT;
       SEQ_ANTENNA_WAIT: if (i_antenna_valid) state_nxt = SEQ_DONE;
@@ -489,6 +500,8 @@ module tce_seq
       nss_m1_r <= '0;
       antenna_empty_r <= '0;
       more_links_r <= 1'b0;
+      seed_known_r <= '0;
+      seed_last_r <= '0;
     end else begin
       state_r <= state_nxt;
       link_r <= link_nxt;
@@ -504,7 +517,13 @@ module tce_seq
         lmin_r <= cfg.lmin;
         nss_m1_r <= cfg.nss_m1;
         for (int r = 0; r < NRX_MAX; r++) antenna_empty_r[r] <= meta.known_count[r] == '0;
+        seed_known_r <= meta.known_count;
+        seed_last_r  <= meta.last_known;
         more_links_r <= 1'b1;
+      end else if (state_r == SEQ_DETECT && i_detect_done) begin
+        for (int r = 0; r < NRX_MAX; r++) antenna_empty_r[r] <= i_detect.known_count[r] == '0;
+        seed_known_r <= i_detect.known_count;
+        seed_last_r  <= i_detect.last_known;
       end else if (start_link) begin
         next_link_r  <= next_link_r + 1'b1;
         more_links_r <= next_link_r + 1'b1 < link_count_r;
@@ -519,6 +538,7 @@ module tce_seq
   end
 
   assign o_process_start = state_r == SEQ_START;
+  assign o_detect_start  = state_r == SEQ_INIT && detect_on;
   assign o_process_done  = state_r == SEQ_DONE;
   assign o_antenna_start = state_r == SEQ_ANTENNA;
 
@@ -547,6 +567,19 @@ module tce_seq
 
   assign o_link_result   = result_r;
   assign o_antenna_noise = antenna_r;
+
+  // Flagged counts of the PROCESS bank, zero unless the detector ran for it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flag_count_r <= '0;
+    end else if (state_r == SEQ_INIT) begin
+      flag_count_r[bank] <= '0;
+    end else if (state_r == SEQ_DETECT && i_detect_done) begin
+      flag_count_r[bank] <= i_detect.flag_count;
+    end
+  end
+
+  assign o_flag_count = flag_count_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -657,30 +690,83 @@ module tce_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ls_job_valid |-> o_ls_job.iter == link_r[o_ls_job.link].iteration);
 
+  // Detector step. While the scans run no link starts and no job is offered,
+  // and the links then start from the detector's counts. Ingest holds its
+  // result until the next start, so the seeds can be checked against it.
+  logic detect_ran_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == SEQ_INIT) begin
+      detect_ran_r <= 1'b0;
+    end else if (state_r == SEQ_DETECT && i_detect_done) begin
+      detect_ran_r <= 1'b1;
+    end
+  end
+
+  a_detect_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_detect_start |-> state_r == SEQ_INIT && EXCISION_EN != 0 && cfg.gamma != '0 &&
+      i_bank_state[bank] == BANK_PROCESS);
+  a_detect_done_in_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_detect_done |-> state_r == SEQ_DETECT);
+  a_detect_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_DETECT |-> !o_ls_job_valid && !o_fft_job_valid && !start_link &&
+      next_link_r == '0 && slot_busy_r == '0);
+  a_detect_skipped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_INIT && !detect_on |=> state_r == SEQ_RUN);
+
+  a_seed_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_link |-> link_nxt[next_link_r[LINK_W-1:0]].known_count ==
+      (detect_ran_r ? i_detect.known_count[next_ant_r] : meta.known_count[next_ant_r]));
+  a_seed_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_link |-> link_nxt[next_link_r[LINK_W-1:0]].last_known ==
+      (detect_ran_r ? i_detect.last_known[next_ant_r] : meta.last_known[next_ant_r]));
+  a_seed_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_RUN |-> antenna_empty_r[next_ant_r] == ((detect_ran_r ?
+      i_detect.known_count[next_ant_r] : meta.known_count[next_ant_r]) == '0));
+  a_flag_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_RUN |-> flag_count_r[bank] == (detect_ran_r ? i_detect.flag_count : '0));
+
   // Progress, as in the formal proof. A QUEUED bank starts within
   // START_MAX cycles when none is processing. While a bank is processing,
   // a request to a neighbour is open at least once every QUIET_MAX cycles
   // (links without tones start one per cycle and open none), and the
   // neighbours answer one within every window. A link gets at most
   // 8 Niter - 2 answers, so the packet lasts less than a window per answer.
+  // The detector's scans come on top, within DETECT_MAX cycles of the start.
   localparam int START_MAX = 4;
+  localparam int DETECT_TAIL = 16;
+  localparam int DETECT_WAIT_ONE_ANTENNA = 11;
   localparam int QUIET_MAX = LINKS + 16;
   int unsigned start_wait_r;
   int unsigned quiet_r;
   int unsigned stall_r;
   int unsigned window;
   int unsigned words;
+  int unsigned antennas;
+  int unsigned detect_max;
+  int unsigned detect_wait_r;
   int unsigned answers_r[LINKS];
   int unsigned answers_nxt[LINKS];
   logic request_open;
   logic answer;
 
   assign words = 8 << cfg.n_log;
+  assign antennas = int'(cfg.nrx_m1) + 1;
+  assign detect_max = antennas * words + antennas * (words + 2) + DETECT_TAIL +
+      (antennas == 1 ? DETECT_WAIT_ONE_ANTENNA : 0);
   assign window = (6 * words + 64 > 5 * words + 82 ? 6 * words + 64 : 5 * words + 82) + QUIET_MAX +
       1;
 
   always_comb begin
-    request_open = o_ls_job_valid || o_fft_job_valid || state_r == SEQ_ANTENNA_WAIT;
+    request_open = o_ls_job_valid || o_fft_job_valid || state_r == SEQ_ANTENNA_WAIT ||
+        state_r == SEQ_DETECT;
     for (int l = 0; l < LINKS; l++) begin
       if (link_r[l].phase == LINK_EXCISE_WAIT || link_r[l].phase == LINK_INVERSE_WAIT ||
           link_r[l].phase == LINK_FORWARD_WAIT || link_r[l].noise_pending != '0) begin
@@ -711,11 +797,26 @@ module tce_seq
       for (int l = 0; l < LINKS; l++) answers_r[l] <= 0;
     end else begin
       quiet_r <= request_open || answer ? 0 : quiet_r + 1;
-      stall_r <= answer ? 0 : stall_r + 1;
+      if (answer) begin
+        stall_r <= 0;
+      end else if (state_r != SEQ_DETECT) begin
+        stall_r <= stall_r + 1;
+      end
       for (int l = 0; l < LINKS; l++) answers_r[l] <= answers_nxt[l];
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !(o_detect_start || state_r == SEQ_DETECT)) begin
+      detect_wait_r <= 0;
+    end else begin
+      detect_wait_r <= detect_wait_r + 1;
+    end
+  end
+
+  a_detect_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_DETECT |-> detect_wait_r <= detect_max);
   a_start_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_wait_r < START_MAX);
   a_quiet :
@@ -728,9 +829,5 @@ module tce_seq
         answers_r[l] <= 8 * (int'(niter_m1_r) + 1) - 2);
   end
 `endif
-
-  // Detector placeholder: never started
-  assign o_detect_start = 1'b0;
-  assign o_flag_count   = '0;
 
 endmodule
