@@ -3,11 +3,12 @@
 // limit, as the ingest proof sees it) is a free event, after which ingest
 // closes the bank within CLOSE_MAX cycles. The sequencer starts the oldest
 // QUEUED bank within START_MAX cycles once none is processing, and finishes
-// it within PROCESS_MAX cycles (N = 64, 2x2, two iterations). We prove that a
-// bank is READY or FREE within DONE_MAX cycles of its packet's end, with a
-// hand-written bound on the cycles each state still has to go. The bank
-// state machine's own assertions cannot be read with it, so this module only
-// forms the conditions, and the check module assumes and asserts them.
+// it within PROCESS_MAX cycles (N = 64, 2x2, two iterations, detector scans
+// included). We prove that a bank is READY or FREE within DONE_MAX cycles of
+// its packet's end, with a hand-written bound on the cycles each state still
+// has to go. The bank state machine's own assertions cannot be read with it,
+// so this module only forms the conditions, and the check module assumes and
+// asserts them.
 module tce_bank_chain_formal
   import tce_pkg::*;
 (
@@ -34,7 +35,7 @@ module tce_bank_chain_formal
   localparam int AGE_W = 16;
   localparam int CLOSE_MAX = 7;
   localparam int START_MAX = 4;
-  localparam int PROCESS_MAX = 8990;
+  localparam int PROCESS_MAX = 9042;
   localparam int DONE_MAX = CLOSE_MAX + 2 * (START_MAX + PROCESS_MAX);
 
   typedef logic [AGE_W-1:0] age_t;

@@ -7,7 +7,9 @@
 // without an answer it must answer one. The neighbours' own assertions bound
 // each answer by RESPONSE_MAX cycles, and the proof shows that the sequencer
 // never spends QUIET_MAX cycles with no request open, so the real units
-// answer within every window as well.
+// answer within every window as well. The detector's scans are one more
+// request, answered within DETECT_MAX cycles of their start, and the windows
+// stand still while they run.
 module tce_seq_formal
   import tce_pkg::*;
 (
@@ -41,7 +43,11 @@ module tce_seq_formal
     input logic [1:0] i_excise_link,
     input logic       i_excise_empty,
     input logic       i_antenna_go,
-    input logic       i_xform_idle
+    input logic       i_detect_go,
+    input logic       i_xform_idle,
+
+    // Detector result, any value
+    input detect_result_t i_detect
 );
 
   localparam int NUM_BANKS = 2;
@@ -57,6 +63,14 @@ module tce_seq_formal
   localparam int DECISION_LATENCY = 8;
   localparam int NOISE_GAP_MAX = 32;
   localparam int ANTENNA_MAX = 16;
+
+  // Scans of the detector with up to two antennas, Nrx N/8 + Nrx (N/8 + 2)
+  // requests and a pipeline tail of 16 cycles, or 11 cycles more of wait
+  // with one antenna
+  localparam int DETECT_ONE = WORDS + (WORDS + 2) + 16 + 11;
+  localparam int DETECT_TWO = 2 * WORDS + 2 * (WORDS + 2) + 16;
+  localparam int DETECT_MAX = DETECT_ONE > DETECT_TWO ? DETECT_ONE : DETECT_TWO;
+  localparam int DETECT_W = 7;
 
   // A block may become the oldest before its feed has started, so its first
   // output word can trail the end of the previous block by a feed gap and the
@@ -75,7 +89,8 @@ module tce_seq_formal
 
   if (ACCEPT_MAX > RESPONSE_MAX || EXCISE_GAP_MAX > RESPONSE_MAX ||
       NOISE_GAP_MAX > RESPONSE_MAX || ANTENNA_MAX > RESPONSE_MAX ||
-      DECISION_LATENCY > RESPONSE_MAX || WINDOW >= 1 << WINDOW_W) begin : g_bad_window
+      DECISION_LATENCY > RESPONSE_MAX || WINDOW >= 1 << WINDOW_W ||
+      DETECT_MAX >= 1 << DETECT_W) begin : g_bad_window
     $error("tce_seq_formal: WINDOW does not cover the neighbour figures");
   end
 
@@ -140,7 +155,7 @@ module tce_seq_formal
   end
 
   // Proved configurations: N = 64, 1x1 or 2x2, one or two iterations, any
-  // BETA, and antennas with or without known tones
+  // BETA and GAMMA, and antennas with or without known tones
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       assume (i_bank_cfg[b].n_log == 2'd0);
@@ -174,6 +189,9 @@ module tce_seq_formal
   logic           [    LINKS-1:0]              link_no_tones;
   link_result_t   [NUM_BANKS-1:0][  LINKS-1:0] link_result;
   float_t         [NUM_BANKS-1:0][NRX_MAX-1:0] antenna_noise;
+  logic                                        detect_start;
+  logic                                        detect_done;
+  flag_count_t    [NUM_BANKS-1:0]              flag_count;
 
   tce_seq u_seq (
       .i_clk           (i_clk),
@@ -209,8 +227,12 @@ module tce_seq_formal
       .o_link_no_tones (link_no_tones),
       .i_antenna_valid (antenna_valid),
       .i_antenna_noise ('0),
+      .o_detect_start  (detect_start),
+      .i_detect_done   (detect_done),
+      .i_detect        (i_detect),
       .o_link_result   (link_result),
-      .o_antenna_noise (antenna_noise)
+      .o_antenna_noise (antenna_noise),
+      .o_flag_count    (flag_count)
   );
 
   // Open requests, at most one of each kind per link
@@ -405,6 +427,23 @@ module tce_seq_formal
     end
   end
 
+  // Detector, done at will and at the latest DETECT_MAX cycles after the start
+  logic                detect_pending_r;
+  logic [DETECT_W-1:0] detect_time_r;
+
+  assign detect_done = detect_pending_r &&
+      (i_detect_go || detect_time_r == DETECT_W'(DETECT_MAX - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      detect_pending_r <= 1'b0;
+    end else if (detect_start) begin
+      detect_pending_r <= 1'b1;
+    end else if (detect_done) begin
+      detect_pending_r <= 1'b0;
+    end
+  end
+
   // Answers per link in the current packet
   logic                                        any_response;
   logic [LINKS_USED-1:0][LINK_RESPONSES_W-1:0] link_responses_r;
@@ -459,10 +498,20 @@ module tce_seq_formal
       process_age_r <= '0;
       link_responses_r <= '0;
       antenna_done_r <= 1'b0;
+      detect_time_r <= '0;
     end else begin
       if (antenna_valid) antenna_done_r <= 1'b1;
-      stall_r <= any_response ? '0 : stall_r + 1'b1;
-      quiet_r <= any_response || any_open ? '0 : quiet_r + 1'b1;
+      if (any_response) begin
+        stall_r <= '0;
+      end else if (!detect_pending_r) begin
+        stall_r <= stall_r + 1'b1;
+      end
+      if (any_response || any_open) begin
+        quiet_r <= '0;
+      end else if (!detect_pending_r) begin
+        quiet_r <= quiet_r + 1'b1;
+      end
+      if (detect_pending_r) detect_time_r <= detect_time_r + 1'b1;
       process_age_r <= process_age_r + 1'b1;
       link_responses_r <= link_responses_nxt;
     end
@@ -476,14 +525,14 @@ module tce_seq_formal
 
   // Each link answers at most 6 requests in its first iteration and 8 in a
   // later one, where an excision pass comes first. The antenna step adds one
-  // per packet.
+  // per packet, and the scans add at most DETECT_MAX cycles.
   logic [LINK_RESPONSES_W-1:0] link_responses_max;
   logic [                 6:0] responses_total;
   logic [             AGE_W:0] process_max;
 
   assign link_responses_max = two_iterations_r ? LINK_RESPONSES_W'(14) : LINK_RESPONSES_W'(6);
   assign process_max = ((AGE_W + 1)'(links_r) * (AGE_W + 1)'(link_responses_max) + 2) *
-      (AGE_W + 1)'(WINDOW);
+      (AGE_W + 1)'(WINDOW) + (AGE_W + 1)'(DETECT_MAX);
 
   always_comb begin
     responses_total = 7'(antenna_done_r);
@@ -506,10 +555,13 @@ module tce_seq_formal
   localparam logic [2:0] SEQ_RUN = 3'd3;
   localparam logic [2:0] SEQ_ANTENNA_WAIT = 3'd5;
   localparam logic [2:0] SEQ_DONE = 3'd6;
-  localparam int HELPERS = LINKS + 14 * LINKS_USED + 13;
+  localparam logic [2:0] SEQ_DETECT = 3'd7;
+  localparam logic [2:0] SEQ_INIT = 3'd2;
+  localparam int HELPERS = LINKS + 14 * LINKS_USED + 15;
 
-  logic [LINKS-1:0][2:0] phase;
-  logic [HELPERS-1:0]    helper;
+  logic [     LINKS-1:0][2:0] phase;
+  logic                       packet_set;
+  logic [   HELPERS-1:0]      helper;
   logic [LINKS_USED-1:0][5:0] answers;
 
   // Answers a link has had, from its record: 6 in the first iteration and
@@ -542,6 +594,9 @@ module tce_seq_formal
   always_comb begin
     for (int l = 0; l < LINKS; l++) phase[l] = 3'(u_seq.link_r[l].phase);
   end
+
+  // Packet constants are loaded once the scans start or the links run
+  assign packet_set = u_seq.state_r == SEQ_RUN || u_seq.state_r == SEQ_DETECT;
 
   always_comb begin
     logic [SLOTS-1:0] held;
@@ -613,13 +668,13 @@ module tce_seq_formal
     end
 
     // Packet constants and slots
-    helper[LINKS+14*LINKS_USED] = u_seq.state_r != SEQ_RUN || u_seq.slot_busy_r == held;
+    helper[LINKS+14*LINKS_USED] = !packet_set || u_seq.slot_busy_r == held;
     helper[LINKS+14*LINKS_USED+1] = (links_r == 3'd1 || links_r == 3'd4 || links_r == 3'd0) &&
-        u_seq.next_link_r <= 5'(links_r) && (u_seq.state_r != SEQ_RUN ||
+        u_seq.next_link_r <= 5'(links_r) && (!packet_set ||
         (u_seq.link_count_r == 5'(links_r) && u_seq.next_link_r <= u_seq.link_count_r &&
          u_seq.more_links_r == (u_seq.next_link_r < u_seq.link_count_r)));
     helper[LINKS+14*LINKS_USED+2] = u_seq.niter_m1_r <= 2'd1 &&
-        (u_seq.state_r != SEQ_RUN || two_iterations_r == (u_seq.niter_m1_r != '0));
+        (!packet_set || two_iterations_r == (u_seq.niter_m1_r != '0));
     helper[LINKS+14*LINKS_USED+3] = u_seq.state_r != SEQ_RUN || processing;
 
     // Time without an open request, bounded by the block on the output
@@ -640,7 +695,15 @@ module tce_seq_formal
     helper[LINKS+14*LINKS_USED+12] =
         (u_seq.state_r != SEQ_IDLE && u_seq.state_r != SEQ_START) == processing &&
         (!processing || (is_process[process_bank] && is_process != 2'b11)) &&
-        (u_seq.state_r != SEQ_START || queued_valid) && u_seq.state_r <= SEQ_DONE;
+        (u_seq.state_r != SEQ_START || queued_valid);
+
+    // Detector scans, once per packet and before any link
+    helper[LINKS+14*LINKS_USED+13] = detect_pending_r == (u_seq.state_r == SEQ_DETECT) &&
+        (u_seq.state_r != SEQ_DETECT || (u_seq.next_link_r == '0 && stall_r == WINDOW_W'(1))) &&
+        (u_seq.state_r != SEQ_INIT || stall_r == '0);
+    helper[LINKS+14*LINKS_USED+14] = detect_time_r <= DETECT_W'(DETECT_MAX) &&
+        (!detect_pending_r || detect_time_r < DETECT_W'(DETECT_MAX)) &&
+        (u_seq.state_r != SEQ_START && u_seq.state_r != SEQ_INIT || detect_time_r == '0);
 
     // Every link holds a slot of its own
     for (int a = 0; a < LINKS_USED; a++) begin
@@ -677,29 +740,33 @@ module tce_seq_formal
   // Properties, proved together with the helper lemmas by k-induction. The
   // bound below then assumes them all in a proof of its own, which keeps
   // each solver run short.
-  localparam int LEMMAS = 14 + 2 * LINKS_USED;
+  localparam int LEMMAS = 16 + 2 * LINKS_USED;
   logic [LEMMAS-1:0] lemma;
 
   always_comb begin
     // Progress of the sequencer and the window rule
-    lemma[0]  = quiet_r < WINDOW_W'(QUIET_MAX);
-    lemma[1]  = stall_r < WINDOW_W'(WINDOW);
-    lemma[2]  = start_wait_r < AGE_W'(START_MAX);
-    lemma[3]  = !(antenna_valid && antenna_done_r);
+    lemma[0] = quiet_r < WINDOW_W'(QUIET_MAX);
+    lemma[1] = stall_r < WINDOW_W'(WINDOW);
+    lemma[2] = start_wait_r < AGE_W'(START_MAX);
+    lemma[3] = !(antenna_valid && antenna_done_r);
 
     // Legal pulses to the banks
-    lemma[4]  = !process_start || (queued_valid && is_process == '0);
-    lemma[5]  = !process_done || is_process != '0;
+    lemma[4] = !process_start || (queued_valid && is_process == '0);
+    lemma[5] = !process_done || is_process != '0;
 
     // Requests stay within the model
-    lemma[6]  = !ls_fire || ls_job.link < LINK_W'(LINKS_USED);
-    lemma[7]  = !fft_fire || fft_job.link < LINK_W'(LINKS_USED);
-    lemma[8]  = !ls_inverse || !block_pending_r[ls_job.link[1:0]];
-    lemma[9]  = !fft_fire || !block_pending_r[fft_job.link[1:0]];
+    lemma[6] = !ls_fire || ls_job.link < LINK_W'(LINKS_USED);
+    lemma[7] = !fft_fire || fft_job.link < LINK_W'(LINKS_USED);
+    lemma[8] = !ls_inverse || !block_pending_r[ls_job.link[1:0]];
+    lemma[9] = !fft_fire || !block_pending_r[fft_job.link[1:0]];
     lemma[10] = !(ls_inverse && fft_fire && ls_job.link == fft_job.link);
     lemma[11] = !(inverse_end && decision_pending_r[out_link_r]);
     lemma[12] = !(inverse_end && noise_pending_r[out_link_r] == 2'd3);
     lemma[13] = !(excise_push && excise_pending_r[ls_job.link[1:0]]);
+
+    // Scans started only on a PROCESS bank, and none started twice
+    lemma[14+2*LINKS_USED] = !detect_start || (processing && !detect_pending_r);
+    lemma[15+2*LINKS_USED] = !detect_pending_r || !(ls_job_valid || fft_job_valid);
 
     // Answers per link
     for (int l = 0; l < LINKS_USED; l++) begin
@@ -719,12 +786,14 @@ module tce_seq_formal
   end
 
   // A packet gets at most links_r * link_responses_max + 1 answers, and each
-  // answer comes within a window of the one before.
+  // answer comes within a window of the one before, apart from the time the
+  // scans take.
 `ifdef TCE_SEQ_BOUND
   always_comb begin
     if (i_rst_n) begin
       assert ((AGE_W + 1)'(process_age_r) <=
-              (AGE_W + 1)'(responses_total) * (AGE_W + 1)'(WINDOW) + (AGE_W + 1)'(stall_r));
+              (AGE_W + 1)'(responses_total) * (AGE_W + 1)'(WINDOW) + (AGE_W + 1)'(stall_r) +
+              (AGE_W + 1)'(detect_time_r));
       assert ((AGE_W + 1)'(process_age_r) < process_max);
     end
   end
