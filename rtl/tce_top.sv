@@ -9,7 +9,7 @@ module tce_top
   import tce_pkg::*;
 #(
     parameter int EXCISION_EN = 1,
-    parameter int NUM_BANKS = 2
+    parameter int NUM_BANKS   = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,138 +43,138 @@ module tce_top
 );
 
   // Configuration
-  cfg_t                                    active_cfg;
-  cfg_t         [NUM_BANKS-1:0]            bank_cfg;
-  tone_map_t    [NUM_BANKS-1:0]            bank_tone_map;
-  training_t    [NUM_BANKS-1:0]            bank_training;
-  cfg_t                                    process_cfg;
-  tone_map_t                               process_tone_map;
+  cfg_t                                        active_cfg;
+  cfg_t           [NUM_BANKS-1:0]              bank_cfg;
+  tone_map_t      [NUM_BANKS-1:0]              bank_tone_map;
+  training_t      [NUM_BANKS-1:0]              bank_training;
+  cfg_t                                        process_cfg;
+  tone_map_t                                   process_tone_map;
 
   // Banks
-  bank_state_e  [NUM_BANKS-1:0]            bank_state;
-  logic         [NUM_BANKS-1:0][     15:0] bank_seq;
-  logic         [         15:0]            next_seq;
-  logic                                    claim;
-  bank_t                                   claim_bank;
-  logic                                    abort;
-  bank_t                                   abort_bank;
-  logic                                    queue;
-  bank_t                                   queue_bank;
-  logic                                    queued_valid;
-  bank_t                                   queued_bank;
-  logic                                    ready_valid;
-  bank_t                                   ready_bank;
-  bank_t                                   process_bank;
-  bank_t                                   drain_bank;
-  logic                                    process_start;
-  logic                                    process_done;
-  logic                                    drain_start;
-  logic                                    release_bank;
+  bank_state_e    [NUM_BANKS-1:0]              bank_state;
+  logic           [NUM_BANKS-1:0][       15:0] bank_seq;
+  logic           [         15:0]              next_seq;
+  logic                                        claim;
+  bank_t                                       claim_bank;
+  logic                                        abort;
+  bank_t                                       abort_bank;
+  logic                                        queue;
+  bank_t                                       queue_bank;
+  logic                                        queued_valid;
+  bank_t                                       queued_bank;
+  logic                                        ready_valid;
+  bank_t                                       ready_bank;
+  bank_t                                       process_bank;
+  bank_t                                       drain_bank;
+  logic                                        process_start;
+  logic                                        process_done;
+  logic                                        drain_start;
+  logic                                        release_bank;
 
   // Ingest records and events
-  ingest_meta_t [NUM_BANKS-1:0]            meta;
-  logic                                    cause_valid;
-  cause_e                                  cause;
-  logic                                    stray;
+  ingest_meta_t   [NUM_BANKS-1:0]              meta;
+  logic                                        cause_valid;
+  cause_e                                      cause;
+  logic                                        stray;
 
   // Raw planes
-  logic                                    raw_we;
-  bank_t                                   raw_bank;
-  logic         [          1:0]            raw_plane;
-  logic         [          7:0]            raw_addr;
-  raw_word_t                               raw_wdata;
-  logic                                    raw_re;
-  logic         [          7:0]            raw_raddr;
-  raw_word_t    [ NSYM_MAX-1:0]            raw_rdata;
+  logic                                        raw_we;
+  bank_t                                       raw_bank;
+  logic           [          1:0]              raw_plane;
+  logic           [          7:0]              raw_addr;
+  raw_word_t                                   raw_wdata;
+  logic                                        raw_re;
+  logic           [          7:0]              raw_raddr;
+  raw_word_t      [ NSYM_MAX-1:0]              raw_rdata;
 
   // Least-squares port
-  logic                                    ls_req;
-  logic         [    ANT_W-1:0]            ls_ant;
-  logic         [          1:0]            ls_stream;
-  logic         [   WORD_W-1:0]            ls_group;
-  logic                                    ls_valid;
-  ls_word_t                                ls_value;
-  logic         [    LANES-1:0]            ls_known;
+  logic                                        ls_req;
+  logic           [    ANT_W-1:0]              ls_ant;
+  logic           [          1:0]              ls_stream;
+  logic           [   WORD_W-1:0]              ls_group;
+  logic                                        ls_valid;
+  ls_word_t                                    ls_value;
+  logic           [    LANES-1:0]              ls_known;
 
   // Slots
-  logic                                    slot_rd0_en;
-  logic         [   SLOT_W-1:0]            slot_rd0_slot;
-  logic         [   WORD_W-1:0]            slot_rd0_addr;
-  word_t                                   slot_rd0_data;
-  logic                                    slot_rd1_en;
-  logic         [   SLOT_W-1:0]            slot_rd1_slot;
-  logic         [   WORD_W-1:0]            slot_rd1_addr;
-  word_t                                   slot_rd1_data;
-  logic                                    slot_rd2_en;
-  logic         [   SLOT_W-1:0]            slot_rd2_slot;
-  logic         [   WORD_W-1:0]            slot_rd2_addr;
-  word_t                                   slot_rd2_data;
-  logic                                    slot_wr_en;
+  logic                                        slot_rd0_en;
+  logic           [   SLOT_W-1:0]              slot_rd0_slot;
+  logic           [   WORD_W-1:0]              slot_rd0_addr;
+  word_t                                       slot_rd0_data;
+  logic                                        slot_rd1_en;
+  logic           [   SLOT_W-1:0]              slot_rd1_slot;
+  logic           [   WORD_W-1:0]              slot_rd1_addr;
+  word_t                                       slot_rd1_data;
+  logic                                        slot_rd2_en;
+  logic           [   SLOT_W-1:0]              slot_rd2_slot;
+  logic           [   WORD_W-1:0]              slot_rd2_addr;
+  word_t                                       slot_rd2_data;
+  logic                                        slot_wr_en;
 
   // Estimate and excision state
-  logic                                    est_wr_en;
-  logic                                    est_rd_en;
-  logic         [          7:0]            est_rd_addr;
-  word_t        [          3:0]            est_rd_data;
-  logic                                    exc_rd_en;
-  logic         [          6:0]            exc_rd_addr;
-  logic         [         63:0]            exc_rd_data;
-  logic                                    exc_wr_en;
-  logic         [          6:0]            exc_wr_addr;
-  logic         [         63:0]            exc_wr_data;
+  logic                                        est_wr_en;
+  logic                                        est_rd_en;
+  logic           [          7:0]              est_rd_addr;
+  word_t          [          3:0]              est_rd_data;
+  logic                                        exc_rd_en;
+  logic           [          6:0]              exc_rd_addr;
+  logic           [         63:0]              exc_rd_data;
+  logic                                        exc_wr_en;
+  logic           [          6:0]              exc_wr_addr;
+  logic           [         63:0]              exc_wr_data;
 
   // Jobs
-  logic                                    ls_job_valid;
-  job_t                                    ls_job;
-  logic                                    ls_job_ready;
-  logic                                    fft_job_valid;
-  job_t                                    fft_job;
-  logic                                    fft_job_ready;
-  logic                                    excise_done;
-  excise_result_t                          excise_result;
+  logic                                        ls_job_valid;
+  job_t                                        ls_job;
+  logic                                        ls_job_ready;
+  logic                                        fft_job_valid;
+  job_t                                        fft_job;
+  logic                                        fft_job_ready;
+  logic                                        excise_done;
+  excise_result_t                              excise_result;
 
   // Engine
-  logic                                    feed_valid;
-  logic                                    feed_first;
-  word_t                                   feed_data;
-  xform_tag_t                              feed_tag;
-  logic                                    xform_valid;
-  logic                                    xform_first;
-  logic                                    xform_last;
-  word_t                                   xform_data;
-  logic         [   WORD_W-1:0]            xform_word;
-  xform_tag_t                              xform_tag;
-  exp_t                                    xform_exp;
-  logic                                    xform_idle;
+  logic                                        feed_valid;
+  logic                                        feed_first;
+  word_t                                       feed_data;
+  xform_tag_t                                  feed_tag;
+  logic                                        xform_valid;
+  logic                                        xform_first;
+  logic                                        xform_last;
+  word_t                                       xform_data;
+  logic           [   WORD_W-1:0]              xform_word;
+  xform_tag_t                                  xform_tag;
+  exp_t                                        xform_exp;
+  logic                                        xform_idle;
 
   // Tap decisions and noise
-  logic                                    decision_valid;
-  decision_t                               decision;
-  logic                                    noise_valid;
-  noise_t                                  noise;
-  logic                                    antenna_start;
-  float_t       [    LINKS-1:0]            link_sigma2;
-  logic         [    LINKS-1:0]            link_no_tones;
-  logic                                    antenna_valid;
-  float_t       [  NRX_MAX-1:0]            antenna_noise;
+  logic                                        decision_valid;
+  decision_t                                   decision;
+  logic                                        noise_valid;
+  noise_t                                      noise;
+  logic                                        antenna_start;
+  float_t         [    LINKS-1:0]              link_sigma2;
+  logic           [    LINKS-1:0]              link_no_tones;
+  logic                                        antenna_valid;
+  float_t         [  NRX_MAX-1:0]              antenna_noise;
 
   // Results per bank
-  link_result_t [NUM_BANKS-1:0][  LINKS-1:0] link_result;
-  float_t       [NUM_BANKS-1:0][NRX_MAX-1:0] bank_antenna_noise;
+  link_result_t   [NUM_BANKS-1:0][  LINKS-1:0] link_result;
+  float_t         [NUM_BANKS-1:0][NRX_MAX-1:0] bank_antenna_noise;
 
   // Jammed-tone detector
-  logic                                    detect_start;
-  logic                                    detect_done;
-  detect_result_t                          detect;
-  flag_count_t  [NUM_BANKS-1:0]            flag_count;
+  logic                                        detect_start;
+  logic                                        detect_done;
+  detect_result_t                              detect;
+  flag_count_t    [NUM_BANKS-1:0]              flag_count;
 
   // Output packet figures
-  logic                                    pkt_done;
-  logic         [         15:0]            pkt_sat;
-  logic         [         15:0]            pkt_erased;
-  logic         [         15:0]            pkt_excised;
-  logic         [          4:0]            pkt_low_conf;
-  logic         [         15:0]            pkt_out_sat;
+  logic                                        pkt_done;
+  logic           [         15:0]              pkt_sat;
+  logic           [         15:0]              pkt_erased;
+  logic           [         15:0]              pkt_excised;
+  logic           [          4:0]              pkt_low_conf;
+  logic           [         15:0]              pkt_out_sat;
 
   // PROCESS bank configuration
   assign process_cfg = bank_cfg[process_bank];
@@ -333,47 +333,47 @@ module tce_top
   tce_refill #(
       .EXCISION_EN(EXCISION_EN)
   ) u_refill (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg           (process_cfg),
-      .i_tone_map      (process_tone_map),
-      .i_ls_job_valid  (ls_job_valid),
-      .i_ls_job        (ls_job),
-      .o_ls_job_ready  (ls_job_ready),
-      .i_fft_job_valid (fft_job_valid),
-      .i_fft_job       (fft_job),
-      .o_fft_job_ready (fft_job_ready),
-      .o_excise_done   (excise_done),
-      .o_excise_result (excise_result),
-      .o_ls_req        (ls_req),
-      .o_ls_ant        (ls_ant),
-      .o_ls_stream     (ls_stream),
-      .o_ls_group      (ls_group),
-      .i_ls_valid      (ls_valid),
-      .i_ls_value      (ls_value),
-      .i_ls_known      (ls_known),
-      .o_slot_rd0_en   (slot_rd0_en),
-      .o_slot_rd0_slot (slot_rd0_slot),
-      .o_slot_rd0_addr (slot_rd0_addr),
-      .i_slot_rd0_data (slot_rd0_data),
-      .o_slot_rd1_en   (slot_rd1_en),
-      .o_slot_rd1_slot (slot_rd1_slot),
-      .o_slot_rd1_addr (slot_rd1_addr),
-      .i_slot_rd1_data (slot_rd1_data),
-      .o_slot_rd2_en   (slot_rd2_en),
-      .o_slot_rd2_slot (slot_rd2_slot),
-      .o_slot_rd2_addr (slot_rd2_addr),
-      .i_slot_rd2_data (slot_rd2_data),
-      .o_exc_rd_en     (exc_rd_en),
-      .o_exc_rd_addr   (exc_rd_addr),
-      .i_exc_rd_data   (exc_rd_data),
-      .o_exc_wr_en     (exc_wr_en),
-      .o_exc_wr_addr   (exc_wr_addr),
-      .o_exc_wr_data   (exc_wr_data),
-      .o_feed_valid    (feed_valid),
-      .o_feed_first    (feed_first),
-      .o_feed_data     (feed_data),
-      .o_feed_tag      (feed_tag)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (process_cfg),
+      .i_tone_map     (process_tone_map),
+      .i_ls_job_valid (ls_job_valid),
+      .i_ls_job       (ls_job),
+      .o_ls_job_ready (ls_job_ready),
+      .i_fft_job_valid(fft_job_valid),
+      .i_fft_job      (fft_job),
+      .o_fft_job_ready(fft_job_ready),
+      .o_excise_done  (excise_done),
+      .o_excise_result(excise_result),
+      .o_ls_req       (ls_req),
+      .o_ls_ant       (ls_ant),
+      .o_ls_stream    (ls_stream),
+      .o_ls_group     (ls_group),
+      .i_ls_valid     (ls_valid),
+      .i_ls_value     (ls_value),
+      .i_ls_known     (ls_known),
+      .o_slot_rd0_en  (slot_rd0_en),
+      .o_slot_rd0_slot(slot_rd0_slot),
+      .o_slot_rd0_addr(slot_rd0_addr),
+      .i_slot_rd0_data(slot_rd0_data),
+      .o_slot_rd1_en  (slot_rd1_en),
+      .o_slot_rd1_slot(slot_rd1_slot),
+      .o_slot_rd1_addr(slot_rd1_addr),
+      .i_slot_rd1_data(slot_rd1_data),
+      .o_slot_rd2_en  (slot_rd2_en),
+      .o_slot_rd2_slot(slot_rd2_slot),
+      .o_slot_rd2_addr(slot_rd2_addr),
+      .i_slot_rd2_data(slot_rd2_data),
+      .o_exc_rd_en    (exc_rd_en),
+      .o_exc_rd_addr  (exc_rd_addr),
+      .i_exc_rd_data  (exc_rd_data),
+      .o_exc_wr_en    (exc_wr_en),
+      .o_exc_wr_addr  (exc_wr_addr),
+      .o_exc_wr_data  (exc_wr_data),
+      .o_feed_valid   (feed_valid),
+      .o_feed_first   (feed_first),
+      .o_feed_data    (feed_data),
+      .o_feed_tag     (feed_tag)
   );
 
   tce_xform u_xform (
@@ -510,6 +510,28 @@ module tce_top
   // The output reads only the bank it drains
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    est_rd_en |-> bank_state[drain_bank] == BANK_DRAIN);
+
+  // One detector run at a time, on the PROCESS bank, with no LS traffic
+  logic detect_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      detect_busy_r <= 1'b0;
+    end else if (detect_start) begin
+      detect_busy_r <= 1'b1;
+    end else if (detect_done) begin
+      detect_busy_r <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   detect_start |-> !detect_busy_r && bank_state[process_bank] == BANK_PROCESS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) detect_done |-> detect_busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   detect_busy_r |-> !ls_job_valid && !ls_req);
+  if (EXCISION_EN == 0) begin : g_no_detect_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !detect_start && !detect_done);
+  end
 `endif
 
 endmodule
