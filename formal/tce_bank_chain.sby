@@ -1,4 +1,4 @@
-# Bank progress with the stage figures of the unit proofs: READY or FREE within 18,099 cycles of the packet's end (k-induction, unbounded)
+# Bank progress with the stage figures of the unit proofs: READY or FREE within 18,095 cycles of the packet's end (k-induction, unbounded)
 [options]
 mode prove
 depth 2

@@ -35,7 +35,7 @@ module tce_bank_chain_formal
   localparam int AGE_W = 16;
   localparam int CLOSE_MAX = 7;
   localparam int START_MAX = 4;
-  localparam int PROCESS_MAX = 9042;
+  localparam int PROCESS_MAX = 9040;
   localparam int DONE_MAX = CLOSE_MAX + 2 * (START_MAX + PROCESS_MAX);
 
   typedef logic [AGE_W-1:0] age_t;

@@ -8,7 +8,7 @@
 // each answer by RESPONSE_MAX cycles, and the proof shows that the sequencer
 // never spends QUIET_MAX cycles with no request open, so the real units
 // answer within every window as well. The detector's scans are one more
-// request, answered within DETECT_MAX cycles of their start, and the windows
+// request, answered within the scan bound of their start, and the windows
 // stand still while they run.
 module tce_seq_formal
   import tce_pkg::*;
@@ -64,12 +64,11 @@ module tce_seq_formal
   localparam int NOISE_GAP_MAX = 32;
   localparam int ANTENNA_MAX = 16;
 
-  // Scans of the detector with up to two antennas, Nrx N/8 + Nrx (N/8 + 2)
-  // requests and a pipeline tail of 16 cycles, or 11 cycles more of wait
-  // with one antenna
-  localparam int DETECT_ONE = WORDS + (WORDS + 2) + 16 + 11;
-  localparam int DETECT_TWO = 2 * WORDS + 2 * (WORDS + 2) + 16;
-  localparam int DETECT_MAX = DETECT_ONE > DETECT_TWO ? DETECT_ONE : DETECT_TWO;
+  // Detector scans, Nrx N/8 + Nrx (N/8 + 2) requests and a tail of 14 cycles,
+  // as asserted in tce_ingest_detect
+  localparam int DETECT_TAIL = 14;
+  localparam int DETECT_ONE = (2 * WORDS + 2) + DETECT_TAIL;
+  localparam int DETECT_TWO = 2 * (2 * WORDS + 2) + DETECT_TAIL;
   localparam int DETECT_W = 7;
 
   // A block may become the oldest before its feed has started, so its first
@@ -90,7 +89,7 @@ module tce_seq_formal
   if (ACCEPT_MAX > RESPONSE_MAX || EXCISE_GAP_MAX > RESPONSE_MAX ||
       NOISE_GAP_MAX > RESPONSE_MAX || ANTENNA_MAX > RESPONSE_MAX ||
       DECISION_LATENCY > RESPONSE_MAX || WINDOW >= 1 << WINDOW_W ||
-      DETECT_MAX >= 1 << DETECT_W) begin : g_bad_window
+      DETECT_TWO >= 1 << DETECT_W) begin : g_bad_window
     $error("tce_seq_formal: WINDOW does not cover the neighbour figures");
   end
 
@@ -427,12 +426,12 @@ module tce_seq_formal
     end
   end
 
-  // Detector, done at will and at the latest DETECT_MAX cycles after the start
+  // Detector, done at will and at the latest detect_max cycles after the start
   logic                detect_pending_r;
   logic [DETECT_W-1:0] detect_time_r;
+  logic [DETECT_W-1:0] detect_max;
 
-  assign detect_done = detect_pending_r &&
-      (i_detect_go || detect_time_r == DETECT_W'(DETECT_MAX - 1));
+  assign detect_done = detect_pending_r && (i_detect_go || detect_time_r == detect_max - 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -485,6 +484,8 @@ module tce_seq_formal
     end
   end
 
+  assign detect_max = links_r == 3'd1 ? DETECT_W'(DETECT_ONE) : DETECT_W'(DETECT_TWO);
+
   // Window, quiet time and packet age
   logic [WINDOW_W-1:0] quiet_r;
   logic                antenna_done_r;
@@ -525,14 +526,14 @@ module tce_seq_formal
 
   // Each link answers at most 6 requests in its first iteration and 8 in a
   // later one, where an excision pass comes first. The antenna step adds one
-  // per packet, and the scans add at most DETECT_MAX cycles.
+  // per packet, and the scans add at most detect_max cycles.
   logic [LINK_RESPONSES_W-1:0] link_responses_max;
   logic [                 6:0] responses_total;
   logic [             AGE_W:0] process_max;
 
   assign link_responses_max = two_iterations_r ? LINK_RESPONSES_W'(14) : LINK_RESPONSES_W'(6);
   assign process_max = ((AGE_W + 1)'(links_r) * (AGE_W + 1)'(link_responses_max) + 2) *
-      (AGE_W + 1)'(WINDOW) + (AGE_W + 1)'(DETECT_MAX);
+      (AGE_W + 1)'(WINDOW) + (AGE_W + 1)'(detect_max);
 
   always_comb begin
     responses_total = 7'(antenna_done_r);
@@ -701,8 +702,8 @@ module tce_seq_formal
     helper[LINKS+14*LINKS_USED+13] = detect_pending_r == (u_seq.state_r == SEQ_DETECT) &&
         (u_seq.state_r != SEQ_DETECT || (u_seq.next_link_r == '0 && stall_r == WINDOW_W'(1))) &&
         (u_seq.state_r != SEQ_INIT || stall_r == '0);
-    helper[LINKS+14*LINKS_USED+14] = detect_time_r <= DETECT_W'(DETECT_MAX) &&
-        (!detect_pending_r || detect_time_r < DETECT_W'(DETECT_MAX)) &&
+    helper[LINKS+14*LINKS_USED+14] = detect_time_r <= detect_max &&
+        (!detect_pending_r || detect_time_r < detect_max) &&
         (u_seq.state_r != SEQ_START && u_seq.state_r != SEQ_INIT || detect_time_r == '0);
 
     // Every link holds a slot of its own

@@ -739,10 +739,10 @@ module tce_seq
   // (links without tones start one per cycle and open none), and the
   // neighbours answer one within every window. A link gets at most
   // 8 Niter - 2 answers, so the packet lasts less than a window per answer.
-  // The detector's scans come on top, within DETECT_MAX cycles of the start.
+  // The detector's scans come on top, done at most Nrx (2 N/8 + 2) +
+  // DETECT_TAIL cycles after the start.
   localparam int START_MAX = 4;
-  localparam int DETECT_TAIL = 16;
-  localparam int DETECT_WAIT_ONE_ANTENNA = 11;
+  localparam int DETECT_TAIL = 14;
   localparam int QUIET_MAX = LINKS + 16;
   int unsigned start_wait_r;
   int unsigned quiet_r;
@@ -759,8 +759,7 @@ module tce_seq
 
   assign words = 8 << cfg.n_log;
   assign antennas = int'(cfg.nrx_m1) + 1;
-  assign detect_max = antennas * words + antennas * (words + 2) + DETECT_TAIL +
-      (antennas == 1 ? DETECT_WAIT_ONE_ANTENNA : 0);
+  assign detect_max = antennas * (2 * words + 2) + DETECT_TAIL;
   assign window = (6 * words + 64 > 5 * words + 82 ? 6 * words + 64 : 5 * words + 82) + QUIET_MAX +
       1;
 
