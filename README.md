@@ -385,9 +385,9 @@ feature or check not yet built.
   run on unit netlists only (`tce_out` passed `basic_4x4_n64` in place of
   its RTL).
 - The bank chain proof carries the unit figures (ingest within 7 cycles of
-  the end of its packet, start within 4, PROCESS within 8,990 cycles, the
+  the end of its packet, start within 4, PROCESS within 9,040 cycles, the
   figure of the sequencer proof's largest configuration: N = 64, 2x2, two
-  iterations) with two banks. For larger configurations and the
+  iterations, with the detector's scans) with two banks. For larger configurations and the
   `NUM_BANKS = 1` build the chain from the unit bounds to the bank bound is
   argued, not proved.
 - The sequencer proof covers N = 64, 1x1 and 2x2, one or two iterations and
@@ -395,7 +395,8 @@ feature or check not yet built.
   links, three or four iterations and the `NUM_BANKS = 1` build are covered
   by simulation alone, including the same properties as concurrent SVA.
 - Of the unit contracts that the sequencer proof assumes, only the tapdet
-  ones are proved. The refill contract bounds (acceptance, feed
+  ones are proved. The detector's scan bound (done Nrx (2 N/8 + 2) + 14
+  cycles after the start) is checked in simulation only. The refill contract bounds (acceptance, feed
   gap and excision gap) come from queue depths and the largest waits seen in
   simulation, and no proof of refill was attempted. The engine contract has
   a bounded run of 64 cycles from reset only, because `abc pdr` did not
