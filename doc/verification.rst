@@ -1228,11 +1228,11 @@ it.
    * - ``tce_seq``
      - k-induction, depth 3
      - pass
-     - 36 s
+     - 49 s
    * - ``tce_seq_bound``
      - k-induction, depth 2
      - pass
-     - 39 s
+     - 59 s
    * - ``tce_refill_exp``
      - k-induction, depth 2
      - pass
