@@ -3,10 +3,10 @@
 // known counts seed the links in place of the ingest record. Each link keeps a
 // small record and steps through excision pass, inverse feed, decision,
 // forward feed, driven by the handshakes and by the engine output, for exactly
-// Niter iterations. Up to eight links hold a
-// work slot at once, and every cycle the two feed channels are offered a job
-// from whichever links are ready, so the engine input stays busy while other
-// links wait on the engine latency.
+// Niter iterations. Up to eight links hold a work slot at once, and every
+// cycle the two feed channels are offered a job from whichever links are
+// ready, so the engine input stays busy while other links wait on the engine
+// latency.
 module tce_seq
   import tce_pkg::*;
 #(
