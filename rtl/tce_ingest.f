@@ -1,3 +1,4 @@
 rtl/tce_ingest_cover.sv
 rtl/tce_ingest_ls.sv
+rtl/tce_ingest_detect.sv
 rtl/tce_ingest.sv

@@ -82,6 +82,10 @@ module tce_ingest
   localparam int SAMPLE_COUNT_W = 4;
   localparam int IDLE_W = 16;
   localparam int COUNT_MAX = 65535;
+  localparam int SQUARE_W = 2 * IN_W - 1;
+  localparam int BEAT_POWER_W = SQUARE_W + 2;
+  localparam int POWER_SUM_W = 35;
+  localparam int POWER_COUNT_W = 12;
   localparam logic [IN_W-1:0] IN_MIN = {1'b1, {(IN_W - 1) {1'b0}}};
   localparam logic [IN_W-1:0] IN_MAX = {1'b0, {(IN_W - 1) {1'b1}}};
 
@@ -212,6 +216,11 @@ module tce_ingest
   logic [SAMPLE_COUNT_W-1:0] record_erased_count_r;
   logic [1:0] record_used_count_r;
   ingest_meta_t [NUM_BANKS-1:0] meta_r;
+
+  // Least-squares port and the detector's scans
+  logic ls_raw_re;
+  logic [7:0] ls_raw_raddr;
+  logic [LANES-1:0] ls_known;
 
   // Kill of the aborted packet's work in flight
   logic kill_lookup;
@@ -721,13 +730,119 @@ module tce_ingest
       .i_group    (i_ls_group),
       .i_despread (meta_r[i_process_bank].despread),
       .i_nsym_m1  (i_bank_cfg[i_process_bank].nsym_m1),
-      .o_raw_re   (o_raw_re),
-      .o_raw_raddr(o_raw_raddr),
+      .o_raw_re   (ls_raw_re),
+      .o_raw_raddr(ls_raw_raddr),
       .i_raw_rdata(i_raw_rdata),
       .o_valid    (o_ls_valid),
       .o_value    (o_ls_value),
-      .o_known    (o_ls_known)
+      .o_known    (ls_known)
   );
+
+  // Jammed-tone detector
+  if (EXCISION_EN != 0) begin : g_detect
+    typedef logic [NRX_MAX-1:0][POWER_SUM_W-1:0] sample_sum_t;
+    typedef logic [NRX_MAX-1:0][POWER_COUNT_W-1:0] sample_count_t;
+
+    logic [NRX_MAX-1:0][BEAT_TONES-1:0][1:0][SQUARE_W-1:0] rotate_square_r;
+    logic [NRX_MAX-1:0][BEAT_POWER_W-1:0] record_power_r;
+    logic [NRX_MAX-1:0][1:0] record_samples_r;
+    sample_sum_t [NUM_BANKS-1:0] sample_sum_r;
+    sample_count_t [NUM_BANKS-1:0] sample_count_r;
+    logic scan_busy;
+    logic scan_re;
+    logic [7:0] scan_raddr;
+    logic [LANES-1:0] ls_flagged;
+
+    // Sample powers on the beat path
+    always_ff @(posedge i_clk) begin
+      for (int a = 0; a < NRX_MAX; a++) begin
+        for (int t = 0; t < BEAT_TONES; t++) begin
+          in_t sample_i;
+          in_t sample_q;
+          sample_i = lookup_data_r[SAMPLE_W*(2*a+t)+:IN_W];
+          sample_q = lookup_data_r[SAMPLE_W*(2*a+t)+IN_W+:IN_W];
+          rotate_square_r[a][t][0] <= SQUARE_W'(sample_i * sample_i);
+          rotate_square_r[a][t][1] <= SQUARE_W'(sample_q * sample_q);
+        end
+      end
+    end
+
+    // Used tones whose sample is not erased
+    always_ff @(posedge i_clk) begin
+      for (int a = 0; a < NRX_MAX; a++) begin
+        logic [BEAT_TONES-1:0][BEAT_POWER_W-1:0] power;
+        logic [BEAT_TONES-1:0] counted;
+        for (int t = 0; t < BEAT_TONES; t++) begin
+          counted[t] = rotate_used_r[t] && !rotate_erase_r[a][t];
+          power[t] = counted[t] ? BEAT_POWER_W'(rotate_square_r[a][t][0])
+              + BEAT_POWER_W'(rotate_square_r[a][t][1]) : '0;
+        end
+        record_power_r[a] <= power[0] + power[1];
+        record_samples_r[a] <= 2'(counted[0]) + 2'(counted[1]);
+      end
+    end
+
+    // Psum and Nsamp in the bank's record, cleared by the claim
+    always_ff @(posedge i_clk) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!i_rst_n || (claim && claim_bank == bank_t'(b))) begin
+          sample_sum_r[b]   <= '0;
+          sample_count_r[b] <= '0;
+        end else if (record_valid_r && record_bank_r == bank_t'(b)) begin
+          for (int a = 0; a < NRX_MAX; a++) begin
+            sample_sum_r[b][a] <= sample_sum_r[b][a] + POWER_SUM_W'(record_power_r[a]);
+            sample_count_r[b][a] <= sample_count_r[b][a] + POWER_COUNT_W'(record_samples_r[a]);
+          end
+        end
+      end
+    end
+
+    tce_ingest_detect #(
+        .SAMPLE_SUM_W  (POWER_SUM_W),
+        .SAMPLE_COUNT_W(POWER_COUNT_W)
+    ) u_detect (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_process_start(i_process_start),
+        .i_start        (i_detect_start),
+        .o_busy         (scan_busy),
+        .o_done         (o_detect_done),
+        .i_n_log        (i_bank_cfg[i_process_bank].n_log),
+        .i_nrx_m1       (i_bank_cfg[i_process_bank].nrx_m1),
+        .i_nsym_m1      (i_bank_cfg[i_process_bank].nsym_m1),
+        .i_gamma        (i_bank_cfg[i_process_bank].gamma),
+        .i_sample_sum   (sample_sum_r[i_process_bank]),
+        .i_sample_count (sample_count_r[i_process_bank]),
+        .i_known_count  (meta_r[i_process_bank].known_count),
+        .o_raw_re       (scan_re),
+        .o_raw_raddr    (scan_raddr),
+        .i_raw_rdata    (i_raw_rdata),
+        .i_ls_req       (i_ls_req),
+        .i_ls_group     (i_ls_group),
+        .o_ls_flagged   (ls_flagged),
+        .o_result       (o_detect)
+    );
+
+    // The scan owns the raw read port while it runs
+    assign o_raw_re    = scan_re || ls_raw_re;
+    assign o_raw_raddr = scan_re ? scan_raddr : ls_raw_raddr;
+    assign o_ls_known  = ls_known & ~ls_flagged;
+
+    a_no_ls_during_scan :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ls_raw_re && scan_busy));
+
+  end else begin : g_no_detect
+    assign o_raw_re      = ls_raw_re;
+    assign o_raw_raddr   = ls_raw_raddr;
+    assign o_ls_known    = ls_known;
+    assign o_detect_done = 1'b0;
+    assign o_detect      = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_detect;
+    assign unused_detect = i_process_start ^ i_detect_start;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // Assertions
   a_ready_in_reset :
@@ -770,28 +885,5 @@ module tce_ingest
   a_only_final_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_queue |-> $past(forward_final, 7) && $past(bank_r, 7) == o_queue_bank);
-
-  // Detector placeholder: no tone flagged, done in the next cycle
-  logic detect_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      detect_done_r <= 1'b0;
-    end else begin
-      detect_done_r <= i_detect_start;
-    end
-  end
-
-  assign o_detect_done = EXCISION_EN != 0 && detect_done_r;
-  always_comb begin
-    o_detect = '0;
-    o_detect.known_count = o_meta[i_process_bank].known_count;
-    o_detect.last_known = o_meta[i_process_bank].last_known;
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_detect;
-  assign unused_detect = i_process_start;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
