@@ -95,6 +95,10 @@ module tce_ingest_formal
       .o_ls_value     (),
       .o_ls_known     (),
       .o_meta         (),
+      .i_process_start(i_process_start),
+      .i_detect_start (1'b0),
+      .o_detect_done  (),
+      .o_detect       (),
       .o_cause_valid  (),
       .o_cause        (),
       .o_stray        ()

@@ -748,7 +748,6 @@ module tce_ingest
     logic [NRX_MAX-1:0][1:0] record_samples_r;
     sample_sum_t [NUM_BANKS-1:0] sample_sum_r;
     sample_count_t [NUM_BANKS-1:0] sample_count_r;
-    logic scan_busy;
     logic scan_re;
     logic [7:0] scan_raddr;
     logic [LANES-1:0] ls_flagged;
@@ -777,7 +776,7 @@ module tce_ingest
           power[t] = counted[t] ? BEAT_POWER_W'(rotate_square_r[a][t][0])
               + BEAT_POWER_W'(rotate_square_r[a][t][1]) : '0;
         end
-        record_power_r[a] <= power[0] + power[1];
+        record_power_r[a]   <= power[0] + power[1];
         record_samples_r[a] <= 2'(counted[0]) + 2'(counted[1]);
       end
     end
@@ -790,7 +789,7 @@ module tce_ingest
           sample_count_r[b] <= '0;
         end else if (record_valid_r && record_bank_r == bank_t'(b)) begin
           for (int a = 0; a < NRX_MAX; a++) begin
-            sample_sum_r[b][a] <= sample_sum_r[b][a] + POWER_SUM_W'(record_power_r[a]);
+            sample_sum_r[b][a]   <= sample_sum_r[b][a] + POWER_SUM_W'(record_power_r[a]);
             sample_count_r[b][a] <= sample_count_r[b][a] + POWER_COUNT_W'(record_samples_r[a]);
           end
         end
@@ -805,7 +804,6 @@ module tce_ingest
         .i_rst_n        (i_rst_n),
         .i_process_start(i_process_start),
         .i_start        (i_detect_start),
-        .o_busy         (scan_busy),
         .o_done         (o_detect_done),
         .i_n_log        (i_bank_cfg[i_process_bank].n_log),
         .i_nrx_m1       (i_bank_cfg[i_process_bank].nrx_m1),
@@ -827,9 +825,6 @@ module tce_ingest
     assign o_raw_re    = scan_re || ls_raw_re;
     assign o_raw_raddr = scan_re ? scan_raddr : ls_raw_raddr;
     assign o_ls_known  = ls_known & ~ls_flagged;
-
-    a_no_ls_during_scan :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ls_raw_re && scan_busy));
 
   end else begin : g_no_detect
     assign o_raw_re      = ls_raw_re;

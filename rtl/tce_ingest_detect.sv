@@ -18,17 +18,16 @@ module tce_ingest_detect
     // Control
     input  logic i_process_start,
     input  logic i_start,
-    output logic o_busy,
     output logic o_done,
 
     // PROCESS bank
-    input logic [                 1:0]                     i_n_log,
-    input logic [                 1:0]                     i_nrx_m1,
-    input logic [                 1:0]                     i_nsym_m1,
-    input logic [                 7:0]                     i_gamma,
-    input logic [         NRX_MAX-1:0][  SAMPLE_SUM_W-1:0] i_sample_sum,
-    input logic [         NRX_MAX-1:0][SAMPLE_COUNT_W-1:0] i_sample_count,
-    input logic [         NRX_MAX-1:0][       COUNT_W-1:0] i_known_count,
+    input logic [        1:0]                     i_n_log,
+    input logic [        1:0]                     i_nrx_m1,
+    input logic [        1:0]                     i_nsym_m1,
+    input logic [        7:0]                     i_gamma,
+    input logic [NRX_MAX-1:0][  SAMPLE_SUM_W-1:0] i_sample_sum,
+    input logic [NRX_MAX-1:0][SAMPLE_COUNT_W-1:0] i_sample_count,
+    input logic [NRX_MAX-1:0][       COUNT_W-1:0] i_known_count,
 
     // Raw planes
     output logic                     o_raw_re,
@@ -219,9 +218,9 @@ module tce_ingest_detect
 
   always_comb begin
     state_nxt = state_r;
-    ant_nxt = ant_r;
+    ant_nxt   = ant_r;
     group_nxt = group_r;
-    step_nxt = step_r;
+    step_nxt  = step_r;
     case (state_r)
       SCAN_IDLE: begin
         if (i_start) begin
@@ -287,7 +286,6 @@ module tce_ingest_detect
 
   assign o_raw_re = state_r != SCAN_IDLE;
   assign o_raw_raddr = {ant_r, request_group};
-  assign o_busy = running_r || i_start;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -373,8 +371,7 @@ module tce_ingest_detect
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < LANES; j++) begin
-      kept_r[j] <= censor_known_r[j]
-          && LIMIT_W'(censor_product_r[j]) <= limit_r[censor_tag_r.ant];
+      kept_r[j] <= censor_known_r[j] && LIMIT_W'(censor_product_r[j]) <= limit_r[censor_tag_r.ant];
     end
     kept_power_r <= censor_power_r;
     kept_known_r <= censor_known_r;
@@ -383,16 +380,16 @@ module tce_ingest_detect
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       square_tag_r <= '0;
-      pair_tag_r <= '0;
-      tone_tag_r <= '0;
+      pair_tag_r   <= '0;
+      tone_tag_r   <= '0;
       censor_tag_r <= '0;
-      kept_tag_r <= '0;
+      kept_tag_r   <= '0;
     end else begin
       square_tag_r <= read_tag_r[RAW_RD_LATENCY];
-      pair_tag_r <= square_tag_r;
-      tone_tag_r <= pair_tag_r;
+      pair_tag_r   <= square_tag_r;
+      tone_tag_r   <= pair_tag_r;
       censor_tag_r <= tone_tag_r;
-      kept_tag_r <= censor_tag_r;
+      kept_tag_r   <= censor_tag_r;
     end
   end
 
@@ -403,7 +400,7 @@ module tce_ingest_detect
       for (int e = 0; e < 4; e++) begin
         term[e] = kept_r[4*h+e] ? QUARTER_SUM_W'(kept_power_r[4*h+e]) : '0;
       end
-      quarter_sum_r[h] <= (term[0] + term[1]) + (term[2] + term[3]);
+      quarter_sum_r[h]   <= (term[0] + term[1]) + (term[2] + term[3]);
       quarter_count_r[h] <= QUARTER_COUNT_W'(count_ones(LANES'(kept_r[4*h+:4])));
     end
   end
@@ -489,7 +486,7 @@ module tce_ingest_detect
           kept[e] = window[first+e].kept;
           term[e] = kept[e] ? QUARTER_SUM_W'(window[first+e].power) : '0;
         end
-        quad_sum_r[side][j] <= (term[0] + term[1]) + (term[2] + term[3]);
+        quad_sum_r[side][j]   <= (term[0] + term[1]) + (term[2] + term[3]);
         quad_count_r[side][j] <= QUARTER_COUNT_W'(count_ones(LANES'(kept)));
       end
       quad_power_r[j] <= window[LANES+j].power;
@@ -499,7 +496,7 @@ module tce_ingest_detect
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < LANES; j++) begin
-      near_sum_r[j] <= NEAR_SUM_W'(quad_sum_r[0][j]) + NEAR_SUM_W'(quad_sum_r[1][j]);
+      near_sum_r[j]   <= NEAR_SUM_W'(quad_sum_r[0][j]) + NEAR_SUM_W'(quad_sum_r[1][j]);
       near_count_r[j] <= NEAR_COUNT_W'(quad_count_r[0][j]) + NEAR_COUNT_W'(quad_count_r[1][j]);
     end
     near_power_r <= quad_power_r;
@@ -607,7 +604,7 @@ module tce_ingest_detect
       flagged_r <= '0;
     end else if (count_valid_r) begin
       for (int a = 0; a < NRX_MAX; a++) begin
-        known_r[a] <= known_r[a] - COUNT_W'(count_flagged_r[a]);
+        known_r[a]   <= known_r[a] - COUNT_W'(count_flagged_r[a]);
         flagged_r[a] <= flagged_r[a] + COUNT_W'(count_flagged_r[a]);
         if (count_found_r[a]) last_r[a] <= count_tone_r[a];
       end
@@ -646,7 +643,7 @@ module tce_ingest_detect
   end
 
   always_ff @(posedge i_clk) begin
-    flag_group_r <= i_ls_group;
+    flag_group_r   <= i_ls_group;
     flag_pipe_r[2] <= flag_read_r ? flag_file_r[flag_group_r] : '0;
     for (int s = 3; s <= LS_LATENCY; s++) begin
       flag_pipe_r[s] <= flag_pipe_r[s-1];
@@ -673,16 +670,25 @@ module tce_ingest_detect
     end
   end
 
-  function automatic logic counts_match(input logic [NRX_MAX-1:0][COUNT_W-1:0] start_known,
-                                        input logic [NRX_MAX-1:0][COUNT_W-1:0] known,
-                                        input logic [NRX_MAX-1:0][COUNT_W-1:0] flagged,
-                                        input logic [1:0] nrx_m1);
+  int bound;
+  int unsigned words;
+  logic scanning;
+  logic counts_match;
+
+  assign bound = scan_bound(i_nrx_m1, i_n_log);
+  assign words = words_of(i_n_log);
+  assign scanning = running_r && !done_r || i_start;
+
+  // K after the scans is the record's count less the flagged count
+  always_comb begin
+    counts_match = 1'b1;
     for (int a = 0; a < NRX_MAX; a++) begin
-      if (a <= int'(nrx_m1) && known[a] != start_known[a] - flagged[a]) return 1'b0;
-      if (a > int'(nrx_m1) && (known[a] != '0 || flagged[a] != '0)) return 1'b0;
+      if (a <= int'(i_nrx_m1) && known_r[a] != start_known_r[a] - flagged_r[a]) begin
+        counts_match = 1'b0;
+      end
+      if (a > int'(i_nrx_m1) && (known_r[a] != '0 || flagged_r[a] != '0)) counts_match = 1'b0;
     end
-    return 1'b1;
-  endfunction
+  end
 
   initial begin
     assert (LS_LATENCY >= 2)
@@ -692,7 +698,7 @@ module tce_ingest_detect
   end
 
   a_no_ls_during_scan :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ls_req && o_busy));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ls_req && scanning));
 
   a_mask_clear_on_scan :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_raw_re |-> !mask_r);
@@ -701,24 +707,22 @@ module tce_ingest_detect
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !running_r);
 
   a_scan_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      running_r |-> elapsed_r <= scan_bound(i_nrx_m1, i_n_log));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running_r |-> elapsed_r <= bound);
 
   a_done_on_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done |-> running_r && elapsed_r == scan_bound(i_nrx_m1, i_n_log));
+      o_done |-> running_r && elapsed_r == bound);
 
   a_known_after_scan :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done |-> counts_match(start_known_r, known_r, flagged_r, i_nrx_m1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> counts_match);
 
   a_flag_read_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flag_read_r |-> 32'(flag_group_r) < words_of(i_n_log) && mask_r);
+      flag_read_r |-> 32'(flag_group_r) < words && mask_r);
 
   a_flag_write_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      share_valid_r |-> 32'(share_group_r) < words_of(i_n_log) && !mask_r);
+      share_valid_r |-> 32'(share_group_r) < words && !mask_r);
 `endif
 
 endmodule

@@ -3,9 +3,11 @@
 // The samples of antenna 0 are driven and those of antennas 1 to 3 are tied
 // to zero, and lane 7 of each raw plane read is driven with the other seven
 // tied to zero. Synthesis then removes the other antennas' rotation, gather
-// and saturation logic and seven of the eight despreading lanes. The beat
-// checks, the packet state, the tone-map and training lookups, the erasure
-// record, the bank records and the least-squares read control are whole.
+// and saturation logic, seven of the eight despreading lanes and most of the
+// detector's squares of the scanned words. The beat checks, the packet state,
+// the tone-map and training lookups, the erasure record, the bank records, the
+// least-squares read control, the scan sequencer, the censored means and the
+// flag file are whole.
 module tce_layout_ingest
   import tce_pkg::*;
 #(
@@ -55,6 +57,11 @@ module tce_layout_ingest
     output logic     [ LANES-1:0] o_ls_known,
 
     output ingest_meta_t [NUM_BANKS-1:0] o_meta,
+
+    input  logic           i_process_start,
+    input  logic           i_detect_start,
+    output logic           o_detect_done,
+    output detect_result_t o_detect,
 
     output logic   o_cause_valid,
     output cause_e o_cause,
@@ -112,6 +119,10 @@ module tce_layout_ingest
       .o_ls_value     (ls_value),
       .o_ls_known     (o_ls_known),
       .o_meta         (o_meta),
+      .i_process_start(i_process_start),
+      .i_detect_start (i_detect_start),
+      .o_detect_done  (o_detect_done),
+      .o_detect       (o_detect),
       .o_cause_valid  (o_cause_valid),
       .o_cause        (o_cause),
       .o_stray        (o_stray)

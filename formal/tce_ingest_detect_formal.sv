@@ -1,0 +1,114 @@
+// Formal harness for the scan bound of tce_ingest_detect. The raw words, the
+// record figures and the LS port are free, and the packet format is taken at
+// the start and held, as the PROCESS bank's configuration is. The done pulse
+// must come exactly scan_bound cycles after the start, and the scans must
+// issue raw requests only in between.
+module tce_ingest_detect_formal
+  import tce_pkg::*;
+#(
+    parameter int SAMPLE_SUM_W   = 35,
+    parameter int SAMPLE_COUNT_W = 12
+) (
+    input logic                                         i_clk,
+    input logic                                         i_rst_n,
+    input logic                                         i_process_start,
+    input logic                                         i_start,
+    input logic      [         1:0]                     i_n_log,
+    input logic      [         1:0]                     i_nrx_m1,
+    input logic      [         1:0]                     i_nsym_m1,
+    input logic      [         7:0]                     i_gamma,
+    input logic      [ NRX_MAX-1:0][  SAMPLE_SUM_W-1:0] i_sample_sum,
+    input logic      [ NRX_MAX-1:0][SAMPLE_COUNT_W-1:0] i_sample_count,
+    input logic      [ NRX_MAX-1:0][       COUNT_W-1:0] i_known_count,
+    input raw_word_t [NSYM_MAX-1:0]                     i_raw_rdata,
+    input logic                                         i_ls_req,
+    input logic      [  WORD_W-1:0]                     i_ls_group
+);
+
+  localparam int SCAN_TAIL = 14;
+  localparam int ELAPSED_W = 10;
+
+  logic done;
+  logic raw_re;
+  logic pending_r;
+  logic [ELAPSED_W-1:0] elapsed_r;
+  logic [1:0] n_log_r;
+  logic [1:0] nrx_m1_r;
+  logic [1:0] nsym_m1_r;
+  logic [1:0] n_log;
+  logic [1:0] nrx_m1;
+  logic [1:0] nsym_m1;
+  logic [ELAPSED_W-1:0] bound;
+
+  // Packet format, held from the start
+  assign n_log   = i_start ? i_n_log : n_log_r;
+  assign nrx_m1  = i_start ? i_nrx_m1 : nrx_m1_r;
+  assign nsym_m1 = i_start ? i_nsym_m1 : nsym_m1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      n_log_r   <= i_n_log;
+      nrx_m1_r  <= i_nrx_m1;
+      nsym_m1_r <= i_nsym_m1;
+    end
+  end
+
+  // Read ahead of the harness with its default widths
+  tce_ingest_detect u_detect (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_process_start(i_process_start),
+      .i_start        (i_start),
+      .o_done         (done),
+      .i_n_log        (n_log),
+      .i_nrx_m1       (nrx_m1),
+      .i_nsym_m1      (nsym_m1),
+      .i_gamma        (i_gamma),
+      .i_sample_sum   (i_sample_sum),
+      .i_sample_count (i_sample_count),
+      .i_known_count  (i_known_count),
+      .o_raw_re       (raw_re),
+      .o_raw_raddr    (),
+      .i_raw_rdata    (i_raw_rdata),
+      .i_ls_req       (i_ls_req),
+      .i_ls_group     (i_ls_group),
+      .o_ls_flagged   (),
+      .o_result       ()
+  );
+
+  // Our view of the scans: from the start to the done pulse
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+      elapsed_r <= '0;
+    end else if (i_start) begin
+      pending_r <= 1'b1;
+      elapsed_r <= ELAPSED_W'(1);
+    end else if (done) begin
+      pending_r <= 1'b0;
+      elapsed_r <= '0;
+    end else if (pending_r) begin
+      elapsed_r <= elapsed_r + ELAPSED_W'(1);
+    end
+  end
+
+  assign bound = ELAPSED_W'((32'(nrx_m1) + 1) * (2 * words_of(n_log) + 2) + SCAN_TAIL);
+
+  // Reset in the first cycle, from an arbitrary state
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    if (pending_r) assume (!i_start);
+    if (started_r && i_rst_n) begin
+      assert (!done || (pending_r && elapsed_r == bound));
+      assert (!pending_r || elapsed_r <= bound);
+      assert (!raw_re || pending_r);
+    end
+  end
+
+endmodule
