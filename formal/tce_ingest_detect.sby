@@ -1,13 +1,13 @@
-# Scan bound of tce_ingest_detect: done exactly Nrx (2 N/8 + 2) + 14 cycles after the start (pdr, unbounded)
+# Scan bound of tce_ingest_detect: done exactly Nrx (2 N/8 + 2) + 14 cycles after the start (k-induction, unbounded)
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang --ignore-assertions --top tce_ingest_detect tce_pkg.sv tce_ingest_detect.sv
-read_slang --top tce_ingest_detect_formal tce_pkg.sv tce_ingest_detect_formal.sv
+read_slang -D SYNTHESIS --top tce_ingest_detect_formal tce_pkg.sv tce_ingest_detect.sv tce_ingest_detect_formal.sv
 prep -top tce_ingest_detect_formal
 
 [files]

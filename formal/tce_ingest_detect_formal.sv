@@ -94,6 +94,127 @@ module tce_ingest_detect_formal
 
   assign bound = ELAPSED_W'((32'(nrx_m1) + 1) * (2 * words_of(n_log) + 2) + SCAN_TAIL);
 
+  // Lemmas: where the request sequencer and every stage of the pipeline stand
+  // against the cycles since the start
+  localparam int STAGES = 11;
+  localparam int SHARE_DELAY = STAGES + 1;
+
+  logic [ELAPSED_W-1:0] requests;
+  logic [ELAPSED_W-1:0] words;
+  logic [ELAPSED_W-1:0] antennas;
+  logic [STAGES:1] stage_valid;
+  logic [STAGES:1] stage_last;
+  logic [STAGES:1] stage_group_last;
+  logic [STAGES:1] stage_test;
+  logic lemmas_ok;
+
+  assign words = ELAPSED_W'(words_of(n_log));
+  assign antennas = ELAPSED_W'(nrx_m1) + ELAPSED_W'(1);
+  assign requests = bound - ELAPSED_W'(SCAN_TAIL);
+
+  assign stage_valid = {
+    u_detect.product_tag_r.valid,
+    u_detect.near_tag_r.valid,
+    u_detect.quad_tag_r.valid,
+    u_detect.window_tag_r.valid,
+    u_detect.kept_tag_r.valid,
+    u_detect.censor_tag_r.valid,
+    u_detect.tone_tag_r.valid,
+    u_detect.pair_tag_r.valid,
+    u_detect.square_tag_r.valid,
+    u_detect.read_tag_r[2].valid,
+    u_detect.read_tag_r[1].valid
+  };
+
+  assign stage_last = {
+    u_detect.product_tag_r.scan_last,
+    u_detect.near_tag_r.scan_last,
+    u_detect.quad_tag_r.scan_last,
+    u_detect.window_tag_r.scan_last,
+    u_detect.kept_tag_r.scan_last,
+    u_detect.censor_tag_r.scan_last,
+    u_detect.tone_tag_r.scan_last,
+    u_detect.pair_tag_r.scan_last,
+    u_detect.square_tag_r.scan_last,
+    u_detect.read_tag_r[2].scan_last,
+    u_detect.read_tag_r[1].scan_last
+  };
+
+  assign stage_test = {
+    u_detect.product_tag_r.second && u_detect.product_tag_r.test,
+    u_detect.near_tag_r.second && u_detect.near_tag_r.test,
+    u_detect.quad_tag_r.second && u_detect.quad_tag_r.test,
+    u_detect.window_tag_r.second && u_detect.window_tag_r.test,
+    u_detect.kept_tag_r.second && u_detect.kept_tag_r.test,
+    u_detect.censor_tag_r.second && u_detect.censor_tag_r.test,
+    u_detect.tone_tag_r.second && u_detect.tone_tag_r.test,
+    u_detect.pair_tag_r.second && u_detect.pair_tag_r.test,
+    u_detect.square_tag_r.second && u_detect.square_tag_r.test,
+    u_detect.read_tag_r[2].second && u_detect.read_tag_r[2].test,
+    u_detect.read_tag_r[1].second && u_detect.read_tag_r[1].test
+  };
+
+  assign stage_group_last = {
+    u_detect.product_tag_r.group_last,
+    u_detect.near_tag_r.group_last,
+    u_detect.quad_tag_r.group_last,
+    u_detect.window_tag_r.group_last,
+    u_detect.kept_tag_r.group_last,
+    u_detect.censor_tag_r.group_last,
+    u_detect.tone_tag_r.group_last,
+    u_detect.pair_tag_r.group_last,
+    u_detect.square_tag_r.group_last,
+    u_detect.read_tag_r[2].group_last,
+    u_detect.read_tag_r[1].group_last
+  };
+
+  always_comb begin
+    lemmas_ok = 1'b1;
+    if (!pending_r) begin
+      if (u_detect.state_r != 2'd0 || stage_valid != '0 || u_detect.share_last_r) lemmas_ok = 1'b0;
+      if (u_detect.count_last_r || u_detect.done_r) lemmas_ok = 1'b0;
+    end else begin
+      case (u_detect.state_r)
+        2'd0: if (elapsed_r <= requests) lemmas_ok = 1'b0;
+        2'd1: begin
+          if (elapsed_r != ELAPSED_W'(1) + ELAPSED_W'(u_detect.ant_r) * words
+              + ELAPSED_W'(u_detect.group_r))
+            lemmas_ok = 1'b0;
+          if (ELAPSED_W'(u_detect.group_r) >= words || u_detect.ant_r > nrx_m1) lemmas_ok = 1'b0;
+          if (u_detect.step_r != '0) lemmas_ok = 1'b0;
+        end
+        2'd2: begin
+          if (elapsed_r != ELAPSED_W'(1) + antennas * words
+              + ELAPSED_W'(u_detect.step_r) * antennas + ELAPSED_W'(u_detect.ant_r)) begin
+            lemmas_ok = 1'b0;
+          end
+          if (ELAPSED_W'(u_detect.step_r) > words + ELAPSED_W'(1) || u_detect.ant_r > nrx_m1) begin
+            lemmas_ok = 1'b0;
+          end
+        end
+        default: lemmas_ok = 1'b0;
+      endcase
+      for (int d = 1; d <= STAGES; d++) begin
+        if (stage_valid[d] && elapsed_r > requests + ELAPSED_W'(d)) lemmas_ok = 1'b0;
+        if ((stage_valid[d] && stage_last[d]) != (elapsed_r == requests + ELAPSED_W'(d))) begin
+          lemmas_ok = 1'b0;
+        end
+      end
+      if (u_detect.share_last_r != (elapsed_r == requests + ELAPSED_W'(SHARE_DELAY))) begin
+        lemmas_ok = 1'b0;
+      end
+      if ((u_detect.count_valid_r && u_detect.count_last_r)
+          != (elapsed_r == requests + ELAPSED_W'(SHARE_DELAY + 1))) begin
+        lemmas_ok = 1'b0;
+      end
+      if (u_detect.count_last_r && !u_detect.count_valid_r) lemmas_ok = 1'b0;
+      if (u_detect.share_last_r && !u_detect.share_valid_r) lemmas_ok = 1'b0;
+      if ((stage_valid & stage_last & ~stage_group_last) != '0) lemmas_ok = 1'b0;
+      if ((stage_valid & stage_last & ~stage_test) != '0) lemmas_ok = 1'b0;
+      if (u_detect.done_r != (elapsed_r == bound)) lemmas_ok = 1'b0;
+    end
+  end
+
   // Reset in the first cycle, from an arbitrary state
   logic started_r = 1'b0;
 
@@ -108,6 +229,7 @@ module tce_ingest_detect_formal
       assert (!done || (pending_r && elapsed_r == bound));
       assert (!pending_r || elapsed_r <= bound);
       assert (!raw_re || pending_r);
+      assert (lemmas_ok);
     end
   end
 
