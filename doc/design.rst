@@ -123,6 +123,76 @@ with the bank's coefficients and returns ``V`` for the eight tones and their
 known flags (used, and erased in no symbol) exactly ``LS_LATENCY`` cycles
 after the request. Requests can come every cycle.
 
+Jammed-tone detector
+~~~~~~~~~~~~~~~~~~~~
+
+The detector sits in ingest (``tce_ingest_detect``) and is left out with
+``EXCISION_EN`` = 0. While a packet arrives, ingest squares the 12-bit I and
+Q of every sample and adds the powers of used, unerased samples into Psum
+and their number into Nsamp, per antenna in the bank's record. These two
+stay inside ingest and are cleared by the claim with the rest of the record.
+
+When the sequencer pulses ``detect_start``, the detector takes the raw read
+port for two scans of the PROCESS bank, one request per cycle. The first
+reads every group of antenna 0, then of antenna 1 and so on, and adds the
+kept tones into Nkept and Pkept. The second reads the groups in the order
+N/8 - 1, 0, 1, ..., N/8 - 1, 0, every antenna of a group in consecutive
+cycles, and shifts each word into its antenna's window of three groups. The
+middle group is then tested, and its raised bits are ORed over the antennas
+into one row. When the last antenna of a group is tested, the row is written
+into the flag file, and each antenna's K, flagged count and last known tone
+are updated from the row and its own known bits. K starts from the record's
+known count. Both scans take the known bits from the raw words' unknown bits,
+never from the LS port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - read, 2 cycles
+     - the raw words of all four planes (``RAW_RD_LATENCY``)
+   * - square
+     - 64 squares of 13-bit values, zero for planes at or above Nsym, and the
+       known bits
+   * - pair, tone
+     - Ptone of each tone, two adder levels and then one
+   * - censor
+     - Ptone * Nsamp
+   * - kept
+     - compare with 4 Nsym Psum, formed once at the start
+   * - quarter, sum (first scan)
+     - kept sum and count of the word in two halves, then into Pkept and
+       Nkept. After an antenna's last word, GAMMA * Pkept in two more stages
+   * - window (second scan)
+     - shift into the antenna's window
+   * - quad, near
+     - four-tone sums of kept power and count either side, then Pnear and
+       Nnear of the eight middle tones
+   * - product
+     - Ptone * Nkept, GAMMA * Pnear and Ptone * Nnear
+   * - raise
+     - both compares, the known bits and Pkept > 0, ORed into the row
+   * - share, count
+     - flag file write, then the flagged count and the highest known tone
+       left of each antenna. K, the flagged count and the last known tone
+       are updated, and the done pulse follows
+
+The scans issue Nrx N/8 + Nrx (N/8 + 2) requests from the cycle after
+``detect_start``, and the done pulse comes exactly Nrx (2 N/8 + 2) + 14
+cycles after ``detect_start``, 86 cycles at 4x4 and N = 64 and 534 at N =
+512. The second scan's first test of antenna r comes well after the first
+scan has formed GAMMA * Pkept of that antenna, even with one antenna, so the
+scans run back to back.
+
+The flag file holds one row of eight bits per group, 64 rows, with no reset.
+A mask, cleared by ``process_start`` and set with the done pulse, lets the
+LS port read it. While the mask is set, the row of the requested group is
+read in the cycle after the request and clears the returned known flags of
+the flagged tones, so ``LS_LATENCY`` stays 4. The rows below N/8 are written
+by the second scan before the mask is set, and a link never asks for a group
+at or above N/8, so stale rows are never read.
+
 Engine
 ------
 

@@ -1143,6 +1143,16 @@ bank's record. ``tce_ingest_max`` runs ``tce_ingest`` with every input and
 bank state free and proves by k-induction (depth 4) that A(r) of every bank
 and antenna stays at or below 2048.
 
+The ingest harnesses tie ``detect_start`` low, so they say nothing about the
+jammed-tone detector. ``tce_ingest_detect`` runs the detector alone, with the
+raw words, the record figures and the LS port free and the packet format held
+from the start, as the PROCESS bank's configuration is. It proves by
+k-induction (depth 4) that the done pulse comes exactly Nrx (2 N/8 + 2) + 14
+cycles after the start and at no other time, and that raw reads are issued
+only in between, for every N and Nrx. Lemmas tie the request counters and
+every stage of the scan pipeline to the cycles since the start. With the
+bound in the harness raised by one cycle, the induction step fails.
+
 Results
 ~~~~~~~
 
@@ -1185,6 +1195,10 @@ it.
      - k-induction, depth 4
      - pass
      - 12 s
+   * - ``tce_ingest_detect``
+     - k-induction, depth 4
+     - pass
+     - 3 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass

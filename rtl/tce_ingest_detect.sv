@@ -69,6 +69,9 @@ module tce_ingest_detect
   localparam int LANE_W = $clog2(LANES);
   localparam int LANE_COUNT_W = LANE_W + 1;
 
+  // First window entry of the lower and of the upper neighbours of middle tone 0
+  localparam int NEAR_START[2] = '{LANES - NEAR_FIRST - NEAR_WIDTH + 1, LANES + NEAR_FIRST};
+
   // Requests end SCAN_TAIL cycles before the done pulse, and the first one is
   // issued in the cycle after the start
   localparam int SCAN_TAIL = 14;
@@ -480,11 +483,9 @@ module tce_ingest_detect
       for (int side = 0; side < 2; side++) begin
         logic [NEAR_WIDTH-1:0][QUARTER_SUM_W-1:0] term;
         logic [NEAR_WIDTH-1:0] kept;
-        int first;
-        first = side == 0 ? LANES + j - NEAR_FIRST - NEAR_WIDTH + 1 : LANES + j + NEAR_FIRST;
         for (int e = 0; e < NEAR_WIDTH; e++) begin
-          kept[e] = window[first+e].kept;
-          term[e] = kept[e] ? QUARTER_SUM_W'(window[first+e].power) : '0;
+          kept[e] = window[NEAR_START[side]+j+e].kept;
+          term[e] = kept[e] ? QUARTER_SUM_W'(window[NEAR_START[side]+j+e].power) : '0;
         end
         quad_sum_r[side][j]   <= (term[0] + term[1]) + (term[2] + term[3]);
         quad_count_r[side][j] <= QUARTER_COUNT_W'(count_ones(LANES'(kept)));
