@@ -55,7 +55,7 @@ module tce_ingest_detect
   localparam int TONE_POWER_W = PAIR_POWER_W + 1;
   localparam int CENSOR_PRODUCT_W = TONE_POWER_W + SAMPLE_COUNT_W;
   localparam int LIMIT_W = SAMPLE_SUM_W + 4;
-  localparam int KEPT_SUM_W = 35;
+  localparam int KEPT_SUM_W = TONE_POWER_W + TONE_W;
   localparam int QUARTER_SUM_W = TONE_POWER_W + 2;
   localparam int QUARTER_COUNT_W = 3;
   localparam int NEAR_SUM_W = TONE_POWER_W + 3;
@@ -112,7 +112,6 @@ module tce_ingest_detect
   logic [STEP_W-1:0] step_r;
   logic [STEP_W-1:0] step_nxt;
   logic running_r;
-  logic [WORD_W-1:0] group_mask;
   logic [WORD_W-1:0] group_top;
   logic [WORD_W-1:0] request_group;
   scan_tag_t request_tag;
@@ -215,9 +214,8 @@ module tce_ingest_detect
   endfunction
 
   // Request sequencer
-  assign group_mask = WORD_W'((8 << i_n_log) - 1);
-  assign group_top = group_mask;
-  assign request_group = state_r == SCAN_KEPT ? group_r : WORD_W'(step_r - STEP_W'(1)) & group_mask;
+  assign group_top = WORD_W'(words_of(i_n_log) - 1);
+  assign request_group = state_r == SCAN_KEPT ? group_r : WORD_W'(step_r - STEP_W'(1)) & group_top;
 
   always_comb begin
     state_nxt = state_r;
@@ -282,7 +280,7 @@ module tce_ingest_detect
     request_tag.ant = ant_r;
     request_tag.ant_last = group_r == group_top;
     request_tag.test = step_r >= STEP_W'(2);
-    request_tag.test_group = WORD_W'(step_r - STEP_W'(2)) & group_mask;
+    request_tag.test_group = WORD_W'(step_r - STEP_W'(2)) & group_top;
     request_tag.group_last = ant_r == i_nrx_m1;
     request_tag.scan_last = step_r == STEP_W'(group_top) + STEP_W'(2) && ant_r == i_nrx_m1;
   end
