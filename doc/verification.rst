@@ -879,7 +879,7 @@ cycles to the packet and are not counted as an answer.
    * - ``tce_ingest``
      - the detector's done pulse after its start pulse, within
      - Nrx (2 N/8 + 2) + 14 cycles
-     - none, simulation only
+     - ``tce_ingest_detect``
 
 ``tce_seq`` proves by k-induction (depth 3) that a QUEUED bank enters PROCESS
 within 4 cycles when none is processing, that its start and done pulses are
@@ -900,31 +900,31 @@ freely, which includes an abort between two training symbols while a bank
 processes, and the output drains at will. It leaves out other sizes, more than
 four links, three or four iterations, the one-bank build, the contents of jobs
 and results, and the inside of refill and the engine, whose contracts are
-checked in simulation only, the inside of the detector, whose scan bound is an
-assertion in ingest, and the inside of tapdet, whose contracts are proved
-apart (see "Unit contracts"). The window rule is argued from those contracts,
-and ``a_answer_window`` in ``tce_seq`` checks it in every case. The bank proof
-keeps its own abstract bounds (8 cycles for ingest and processing) and counts
-from the claim. ``tce_bank_chain`` carries the unit figures instead. It runs
-the bank state machine with the end of each input packet as a free event, as
-the ingest harness sees it, and assumes what the unit proofs give: ingest
-closes the bank within 7 cycles of that end (``tce_ingest``), the sequencer
-starts the oldest QUEUED bank within 4 cycles once none is processing
-(``tce_seq``) and finishes it within 9,040 cycles (``tce_seq_bound``, N = 64,
-2x2, two iterations), and ingest queues its banks in claim order
-(``tce_ingest``, which asserts that the bank of the last claim is never queued
-while the other bank is INGEST). It proves by k-induction (depth 2) that every
-bank whose packet has ended is READY or FREE within 7 + 2 * (4 + 9,040) =
-18,095 cycles of that end. A hand-written bound on the cycles that each state
-still has to go (its own stage, the other bank's turn when that one goes
-first, then its own start and processing) makes the proof inductive. It ties
-the harness's copy of the last claim to the bank state machine's own, so, like
-the block exponent runs, it reads the RTL without its assertions and checks
-the conditions in a separate check module. The drain does not enter, because
-READY counts as done, and the drain bound depends on the sink and on the
-packet's size (see "Output"). The figure holds for the configurations of the
-sequencer proof, whose largest gives the 9,040 cycles, and for two banks.
-Larger configurations and the one-bank build keep the argued chain.
+checked in simulation only, and the inside of the detector and of tapdet,
+whose contracts are proved apart (see "Unit contracts" and "Block exponents").
+The window rule is argued from those contracts, and ``a_answer_window`` in
+``tce_seq`` checks it in every case. The bank proof keeps its own abstract
+bounds (8 cycles for ingest and processing) and counts from the claim.
+``tce_bank_chain`` carries the unit figures instead. It runs the bank state
+machine with the end of each input packet as a free event, as the ingest
+harness sees it, and assumes what the unit proofs give: ingest closes the bank
+within 7 cycles of that end (``tce_ingest``), the sequencer starts the oldest
+QUEUED bank within 4 cycles once none is processing (``tce_seq``) and finishes
+it within 9,040 cycles (``tce_seq_bound``, N = 64, 2x2, two iterations), and
+ingest queues its banks in claim order (``tce_ingest``, which asserts that the
+bank of the last claim is never queued while the other bank is INGEST). It
+proves by k-induction (depth 2) that every bank whose packet has ended is
+READY or FREE within 7 + 2 * (4 + 9,040) = 18,095 cycles of that end. A
+hand-written bound on the cycles that each state still has to go (its own
+stage, the other bank's turn when that one goes first, then its own start and
+processing) makes the proof inductive. It ties the harness's copy of the last
+claim to the bank state machine's own, so, like the block exponent runs, it
+reads the RTL without its assertions and checks the conditions in a separate
+check module. The drain does not enter, because READY counts as done, and the
+drain bound depends on the sink and on the packet's size (see "Output"). The
+figure holds for the configurations of the sequencer proof, whose largest
+gives the 9,040 cycles, and for two banks. Larger configurations and the
+one-bank build keep the argued chain.
 
 In simulation, ``dv/tb/tce_tb_progress.sv`` checks in every top-level case
 that a claimed bank reaches FREE or READY, a PROCESS bank READY, and a READY

@@ -395,8 +395,7 @@ feature or check not yet built.
   links, three or four iterations and the `NUM_BANKS = 1` build are covered
   by simulation alone, including the same properties as concurrent SVA.
 - Of the unit contracts that the sequencer proof assumes, only the tapdet
-  ones are proved. The detector's scan bound (done Nrx (2 N/8 + 2) + 14
-  cycles after the start) is checked in simulation only. The refill contract bounds (acceptance, feed
+  ones and the detector's scan bound are proved. The refill contract bounds (acceptance, feed
   gap and excision gap) come from queue depths and the largest waits seen in
   simulation, and no proof of refill was attempted. The engine contract has
   a bounded run of 64 cycles from reset only, because `abc pdr` did not
