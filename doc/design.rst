@@ -65,7 +65,8 @@ one cycle after the read, and the units register it once more before use.
 
 Per-bank records are flops. ``tce_csr`` keeps each bank's configuration,
 tone map and training table, ``tce_ingest`` each bank's ``ingest_meta_t`` and
-``tce_seq`` each bank's link results and antenna noise variances.
+``tce_seq`` each bank's link results, antenna noise variances and flagged
+tone counts.
 
 Bank control
 ------------
@@ -260,6 +261,16 @@ the register file needs no clearing between packets.
 
 Link loop
 ~~~~~~~~~
+
+Before the first link starts, the sequencer loads the packet's figures from
+the PROCESS bank, K and the last known tone of each antenna included. When
+``EXCISION_EN`` = 1 and the bank's ``GAMMA`` is not zero, it then pulses
+``detect_start`` and waits for the detector's done pulse without offering a
+job. The detector's K and last known tone then replace the record's, and an
+antenna left with K = 0 starts its links as NO_TONES. The bank's flagged
+counts are kept for the header, and are zero when the detector did not run.
+With ``GAMMA`` = 0 the links start in the cycle after the figures are
+loaded, as they would without a detector.
 
 For each link with K > 0, in iteration i:
 
