@@ -39,6 +39,9 @@ SystemVerilog for one 320 MHz clock on ASAP7.
   I/Q out at one beat (one tone of four links) per cycle.
 - Null, erased and excised tones are interpolated, never zero-filled. The tap
   count comes from one three-tap energy scan against the largest noise tap.
+- A jammed-tone detector (`GAMMA` in `CFG3`) flags narrowband interferers
+  from the received power before the first iteration, and the flagged tones
+  are interpolated like erased ones. The header counts them per antenna.
 - Low-confidence flags (NOISE_ONLY, LONG, EXCESS, NO_TONES), a precursor
   window for timing offsets, an echo test beyond the prefix, saturation and
   erasure counts.
@@ -169,12 +172,12 @@ requirements' own figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | met: 871 cycles with BETA = 0; 1,039 to 1,072 over ten channels at reset registers; 1,055 to 1,149 in the worst cases (every link excising in both passes, a mixed pattern, noise only, both prefixes) | `make test` (`latency_n64`, `latency_excision`, `latency_worst_n64`) |
-| Same, N = 512 | 9,000 cycles | met: 6,373 cycles with BETA = 0; 6,809 to 6,821 at reset registers; 6,757 to 6,949 in the worst cases | `make test` (`latency_n512`, `latency_excision`, `latency_worst_n512`) |
+| Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | met: 957 cycles with BETA = 0 (871 in the `EXCISION_EN = 0` build, which has no detector); 1,125 to 1,158 over ten channels at reset registers; 1,055 to 1,149 in the worst cases with GAMMA = 0 (every link excising in both passes, a mixed pattern, noise only, both prefixes) | `make test` (`latency_n64`, `latency_excision`, `latency_worst_n64`) |
+| Same, N = 512 | 9,000 cycles | met: 6,907 cycles with BETA = 0 (6,373 in the `EXCISION_EN = 0` build); 7,343 to 7,355 at reset registers; 6,757 to 6,949 in the worst cases with GAMMA = 0 | `make test` (`latency_n512`, `latency_excision`, `latency_worst_n512`) |
 | Transform engine latency, first word in to first word out | 2 N/8 + 32 | 33, 53, 86 and 151 cycles at N = 64, 128, 256 and 512 | `make test` (`tb_xform`) |
 | Accuracy, RTL NMSE against the double-precision model, 0 to 30 dB, 5/8/12 taps, N = 64 and 512, 208 channels per point | within 0.5 dB | met: largest difference +0.29 dB at all 42 points | `make accept` |
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
-| Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), see known issues | `make accept` |
+| Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), measured before the jammed-tone detector was in the RTL, see known issues | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
 | Formal proofs: bank ownership and progress with the unit figures, ingest progress, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, tapdet contracts (decision latency, noise order and gap, antenna step, every size), block exponents, register counters and status bits | proved, unbounded | all 20 proofs and the bounded run pass in 3 min 30 s at `JOBS=2` | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order, latency 2 N/8 + 32), N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
@@ -334,16 +337,17 @@ feature or check not yet built.
   one run and a one-lane wrapper of it would keep every lane.
 - Paths between units are timed only against each unit's port delays, not
   end to end, because the whole block is never laid out as one.
-- Interference (`make accept`): with exactly three iterations, 28 of 56
-  points are more than 1 dB worse than without the interferer. A pass that
-  excises restarts from the interpolated spectrum, so the jammed link gets
-  one refinement fewer, and a weak interferer tone found only in the last
+- Interference (`make accept`), last measured on the RTL without the
+  jammed-tone detector: with exactly three iterations, 28 of 56 points were
+  more than 1 dB worse than without the interferer. A pass that excises
+  restarts from the interpolated spectrum, so the jammed link gets one
+  refinement fewer, and a weak interferer tone found only in the last
   iteration leaves that link unrefined. Several excision rules were tried in
-  the model and none meets the figure (review table, M1). A received-power
-  test before the first iteration meets it at every point of a 4x4 model
-  study, but it changes the architecture, and its review found faults that
-  must be fixed first (review table, D1 to D7), so it is not built. The missed points, in dB
-  above the figure without the interferer:
+  the model and none meets the figure (review table, M1). The detector, a
+  received-power test before the first iteration, is now in the RTL and
+  meets the figure at every point on the model (see below), but `make
+  accept` has not been run with it. The missed points, in dB above the
+  figure without the interferer:
 
   | N | SNR | 1 tone | 2 tones | 3 tones | 4 tones |
   | --- | --- | --- | --- | --- | --- |
@@ -359,16 +363,19 @@ feature or check not yet built.
   | 512 | 25 dB | +1.54 | +1.80 | +2.01 | +2.40 |
   | 512 | 30 dB | +1.66 | +2.15 | +2.32 | +2.63 |
 
-- The jammed-tone detector (`GAMMA` in `CFG3`, reset 12) is in the
-  specification and the model but not yet in the RTL, which has no `CFG3`
-  (an access gives PSLVERR), reads `VERSION` as 0x00010000 and flags no
-  tone. `interferers`, `registers_reset_values`, `registers_pslverr`,
-  `latency_worst_n64` and `latency_worst_n512` now expect the detector or
-  `CFG3`, so they cannot pass on this RTL, and neither can the bit-exact
-  check of the jammed runs of `make accept`. None of them has been run on
-  it. On the model alone (`make accept ACCEPT_ARGS=--model`) the
+- `make accept` has not been run on the RTL with the jammed-tone detector,
+  so the interference row and the missed points above are those of the RTL
+  without it. On the model alone (`make accept ACCEPT_ARGS=--model`) the
   interference figure is met at all 56 points, worst +0.77 dB, and also
   with an interferer faded per antenna (`ACCEPT_ARGS="--model --faded"`).
+  The top-level cases with jammed packets (`interferers`,
+  `register_extremes`) match the model bit for bit with the detector.
+- `registers_failed_writes` fails in all three builds. It still expects
+  PSLVERR from a write to 0x028, which is now `CFG3` and takes any value,
+  so its vector generation stops at that step.
+- The worst-case latency with the detector on (the scans, 86 cycles at N =
+  64 and 534 at N = 512, on top of every link excising in both passes) has
+  no test yet. The worst cases above run with GAMMA = 0.
 - The detector flags the main lobe of a clean channel of equal taps spread
   over 12 or more taps at N = 64 or 32 or more at N = 512, at 2 to 8 tones
   (`make model MODEL_ARGS=--detector`). The exponential profiles gave no
