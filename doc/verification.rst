@@ -1169,10 +1169,11 @@ Results
 ~~~~~~~
 
 These times are per proof. ``make formal`` runs ``JOBS`` proofs at a time,
-and in CI the proofs share the two slots with lint and elaboration. All 20
-proofs and the bounded run passed in 3 min 30 s of ``make formal JOBS=2`` on
-a machine shared with other jobs. The ``abc
-pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
+and in CI the proofs share the two slots with lint and elaboration. All 21
+proofs and the bounded run passed in 6 min 33 s of ``make formal JOBS=2`` on
+a machine shared with other jobs (load average about 15), and the times of
+``tce_seq`` and ``tce_seq_bound`` below come from that run. The ``abc pdr``
+times vary with the load. ``tce_ingest`` took 79 s in an earlier run
 before the claim-order assertion was added, and between 117 s and 157 s with
 it.
 
@@ -1242,11 +1243,11 @@ it.
    * - ``tce_seq``
      - k-induction, depth 3
      - pass
-     - 49 s
+     - 56 s
    * - ``tce_seq_bound``
      - k-induction, depth 2
      - pass
-     - 59 s
+     - 64 s
    * - ``tce_refill_exp``
      - k-induction, depth 2
      - pass
