@@ -1163,6 +1163,11 @@ a machine shared with other jobs. The ``abc
 pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
 before the claim-order assertion was added, and between 117 s and 157 s with
 it.
+With the jammed-tone detector in ingest, ``tce_ingest`` took 181 s,
+``tce_ingest_one_bank`` 133 s and ``tce_ingest_max`` 67 s on a machine with a
+load average of about 20, where ``tce_ingest`` without the detector took
+176 s and ``tce_ingest_max`` 10 s. The multipliers of the detector stay in
+the k-induction model of ``tce_ingest_max``.
 
 .. list-table::
    :header-rows: 1
@@ -1186,15 +1191,15 @@ it.
    * - ``tce_ingest``
      - abc pdr
      - pass
-     - 125 s
+     - 181 s
    * - ``tce_ingest_one_bank``
      - abc pdr
      - pass
-     - 38 s
+     - 133 s
    * - ``tce_ingest_max``
      - k-induction, depth 4
      - pass
-     - 12 s
+     - 67 s
    * - ``tce_ingest_detect``
      - k-induction, depth 4
      - pass
