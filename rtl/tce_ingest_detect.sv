@@ -119,6 +119,7 @@ module tce_ingest_detect
 
   // Front end
   logic [NRX_MAX-1:0][LIMIT_W-1:0] limit_r;
+  logic [NRX_MAX-1:0][SAMPLE_COUNT_W-1:0] sample_count_r;
   scan_tag_t square_tag_r;
   logic [LANES-1:0][NSYM_MAX-1:0][1:0][SQUARE_W-1:0] square_r;
   logic [LANES-1:0] square_known_r;
@@ -302,9 +303,10 @@ module tce_ingest_detect
     end
   end
 
-  // Censoring limit 4 Nsym Psum, formed once at the start
+  // Nsamp and the censoring limit 4 Nsym Psum, taken once at the start
   always_ff @(posedge i_clk) begin
     if (i_start) begin
+      sample_count_r <= i_sample_count;
       for (int a = 0; a < NRX_MAX; a++) begin
         logic [LIMIT_W-1:0] limit_nxt;
         case (i_nsym_m1)
@@ -364,7 +366,7 @@ module tce_ingest_detect
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < LANES; j++) begin
       censor_product_r[j] <= CENSOR_PRODUCT_W'(tone_power_r[j])
-          * CENSOR_PRODUCT_W'(i_sample_count[tone_tag_r.ant]);
+          * CENSOR_PRODUCT_W'(sample_count_r[tone_tag_r.ant]);
     end
     censor_power_r <= tone_power_r;
     censor_known_r <= tone_known_r;
