@@ -1170,7 +1170,7 @@ Results
 
 These times are per proof. ``make formal`` runs ``JOBS`` proofs at a time,
 and in CI the proofs share the two slots with lint and elaboration. All 21
-proofs and the bounded run passed in 6 min 33 s of ``make formal JOBS=2`` on
+proofs and the bounded run passed in 5 min 16 s of ``make formal JOBS=2`` on
 a machine shared with other jobs (load average about 15), and the times of
 ``tce_seq`` and ``tce_seq_bound`` below come from that run. The ``abc pdr``
 times vary with the load. ``tce_ingest`` took 79 s in an earlier run
@@ -1248,11 +1248,11 @@ the k-induction model of ``tce_ingest_max``.
    * - ``tce_seq``
      - k-induction, depth 3
      - pass
-     - 56 s
+     - 35 s
    * - ``tce_seq_bound``
      - k-induction, depth 2
      - pass
-     - 64 s
+     - 40 s
    * - ``tce_refill_exp``
      - k-induction, depth 2
      - pass

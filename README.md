@@ -179,7 +179,7 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), measured before the jammed-tone detector was in the RTL, see known issues | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, tapdet contracts (decision latency, noise order and gap, antenna step, every size), block exponents, register counters and status bits | proved, unbounded | all 21 proofs and the bounded run pass in 6 min 33 s at `JOBS=2` on a shared machine (load average about 15) | `make formal` |
+| Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress, tapdet contracts (decision latency, noise order and gap, antenna step, every size), block exponents, register counters and status bits | proved, unbounded | all 21 proofs and the bounded run pass in 5 min 16 s at `JOBS=2` on a shared machine (load average about 15) | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order, latency 2 N/8 + 32), N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement | `make synth` |
