@@ -451,8 +451,10 @@ link record is compared with that mode's L.
      - RTL NMSE with the interferer less RTL NMSE without it
      - 1 dB at every point
 
-The interferer is 20 dB above the signal power per receive tone, on used
-tones drawn per packet, with a random phase on each symbol and antenna. At a
+The interferer is 20 dB above the signal power per receive tone on every
+antenna, on used tones drawn per packet, with a random phase on each symbol
+and antenna. This fixed level is the figure of record. With ``--faded`` the
+level is Rayleigh-faded per antenna instead, with the same mean. At a
 backoff of 8 it is clipped at the input rails. A jammed run replays the
 channels, noise and training of the accuracy run at the same point, so the
 difference shows the effect of the interferer alone.
@@ -493,6 +495,20 @@ missing, cut short or malformed.
    * - ``--sim``
      - none
      - an existing testbench binary, used instead of a new build
+   * - ``--model``
+     - off
+     - takes the bit-accurate model's packets in place of the RTL's, with no
+       build, so the figures are the model's alone
+   * - ``--gamma``
+     - reset
+     - ``GAMMA`` of every run, written to ``CFG3``
+   * - ``--faded``
+     - off
+     - gives each interferer tone a Rayleigh gain per antenna, fixed over the
+       symbols, with the same mean power
+   * - ``--interference-only``
+     - off
+     - runs the interference points and their clean runs alone
 
 Results
 ~~~~~~~
@@ -894,6 +910,13 @@ answer to 122 cycles at N = 64, and the proof shows that the sequencer never
 spends LINKS + 16 = 32 cycles with no request open, so W = 155 holds for the
 real units.
 
+The jammed-tone detector's scans are one more request, made once per packet
+before any link starts. The harness ends them at will, and at the latest D =
+Nrx (2 N/8 + 2) + 14 cycles after the start pulse, the scan bound of the
+detector. At N = 64 that is 32 cycles at 1x1 and 50 at 2x2. The window and
+quiet counts stand still while the scans run, so the scans add at most D
+cycles to the packet and are not counted as an answer.
+
 .. list-table::
    :header-rows: 1
 
@@ -935,49 +958,54 @@ real units.
      - the antenna step answered within
      - 16 cycles
      - ``tce_tapdet_antenna``
+   * - ``tce_ingest``
+     - the detector's done pulse after its start pulse, within
+     - Nrx (2 N/8 + 2) + 14 cycles
+     - ``tce_ingest_detect``
 
 ``tce_seq`` proves by k-induction (depth 3) that a QUEUED bank enters PROCESS
 within 4 cycles when none is processing, that its start and done pulses are
 legal for the bank state machine, that it never goes 32 cycles without an
-open request, and that a link gets at most 8 Niter - 2 answers. Hand-written
-lemmas tie each link record to its open requests. ``tce_seq_bound`` assumes
-those results and proves by k-induction (depth 2) that PROCESS ends within
-(links * (8 Niter - 2) + 2) * W cycles. That is 1,240 cycles at 1x1 with one
-iteration, 2,480 with two, 4,030 at 2x2 with one and 8,990 with two. In
+open request, that a link gets at most 8 Niter - 2 answers, and that no job
+is offered and no link starts while the scans run. Hand-written lemmas tie
+each link record to its open requests. ``tce_seq_bound`` assumes those
+results and proves by k-induction (depth 2) that PROCESS ends within (links *
+(8 Niter - 2) + 2) * W + D cycles. That is 1,272 cycles at 1x1 with one
+iteration, 2,512 with two, 4,080 at 2x2 with one and 9,040 with two. In
 general W = max(6 N/8 + 64, 5 N/8 + 82) + LINKS + 17, which gives 481 at N =
 512.
 
-The proof covers N = 64, 1x1 and 2x2, one or two iterations, BETA zero or
-not, antennas with and without known tones, and passes that remove every
-tone. Ingest claims, aborts and queues the other bank freely, which includes
-an abort between two training symbols while a bank processes, and the output
-drains at will. It leaves out other sizes, more than four links, three or
-four iterations, the one-bank build, the contents of jobs and results, and
-the inside of refill, tapdet and the engine, whose contracts are proved
-apart (see "Unit contracts"). The window rule is argued from those contracts, and
-``a_answer_window`` in ``tce_seq`` checks it in every case. The bank proof
-keeps its own abstract bounds (8 cycles for ingest and processing) and counts
-from the claim. ``tce_bank_chain`` carries the unit figures instead. It runs
-the bank state machine with the end of each input packet as a free event, as
-the ingest harness sees it, and assumes what the unit proofs give: ingest
-closes the bank within 7 cycles of that end (``tce_ingest``), the sequencer
-starts the oldest QUEUED bank within 4 cycles once none is processing
-(``tce_seq``) and finishes it within 8,990 cycles (``tce_seq_bound``, N = 64,
-2x2, two iterations), and ingest queues its banks in claim order
-(``tce_ingest``, which asserts that the bank of the last claim is never
-queued while the other bank is INGEST). It proves by k-induction (depth 2)
-that every bank whose packet has ended is READY or FREE within 7 + 2 * (4 +
-8,990) = 17,995 cycles of that end. A hand-written bound on the cycles that
-each state still has to go (its own stage, the other bank's turn when that
-one goes first, then its own start and processing) makes the proof
-inductive. It ties the harness's copy of the last claim to the bank state
-machine's own, so, like the block exponent runs, it reads the RTL without its
-assertions and checks the conditions in a separate check module. The drain
-does not enter, because READY counts as done, and the drain bound depends on
-the sink and on the packet's size (see "Output"). The figure holds for the
-configurations of the sequencer proof, whose largest gives the 8,990 cycles,
-and for two banks. Larger configurations and the one-bank build keep the
-argued chain.
+The proof covers N = 64, 1x1 and 2x2, one or two iterations, BETA and GAMMA
+zero or not, any detector result, antennas with and without known tones, and
+passes that remove every tone. Ingest claims, aborts and queues the other bank
+freely, which includes an abort between two training symbols while a bank
+processes, and the output drains at will. It leaves out other sizes, more than
+four links, three or four iterations, the one-bank build, the contents of jobs
+and results, and the inside of refill, tapdet, the engine and the detector,
+whose contracts are proved apart (see "Unit contracts" and "Block exponents").
+The window rule is argued from those contracts, and ``a_answer_window`` in
+``tce_seq`` checks it in every case. The bank proof keeps its own abstract
+bounds (8 cycles for ingest and processing) and counts from the claim.
+``tce_bank_chain`` carries the unit figures instead. It runs the bank state
+machine with the end of each input packet as a free event, as the ingest
+harness sees it, and assumes what the unit proofs give: ingest closes the bank
+within 7 cycles of that end (``tce_ingest``), the sequencer starts the oldest
+QUEUED bank within 4 cycles once none is processing (``tce_seq``) and finishes
+it within 9,040 cycles (``tce_seq_bound``, N = 64, 2x2, two iterations), and
+ingest queues its banks in claim order (``tce_ingest``, which asserts that the
+bank of the last claim is never queued while the other bank is INGEST). It
+proves by k-induction (depth 2) that every bank whose packet has ended is
+READY or FREE within 7 + 2 * (4 + 9,040) = 18,095 cycles of that end. A
+hand-written bound on the cycles that each state still has to go (its own
+stage, the other bank's turn when that one goes first, then its own start and
+processing) makes the proof inductive. It ties the harness's copy of the last
+claim to the bank state machine's own, so, like the block exponent runs, it
+reads the RTL without its assertions and checks the conditions in a separate
+check module. The drain does not enter, because READY counts as done, and the
+drain bound depends on the sink and on the packet's size (see "Output"). The
+figure holds for the configurations of the sequencer proof, whose largest
+gives the 9,040 cycles, and for two banks. Larger configurations and the
+one-bank build keep the argued chain.
 
 In simulation, ``dv/tb/tce_tb_progress.sv`` checks in every top-level case
 that a claimed bank reaches FREE or READY, a PROCESS bank READY, and a READY
@@ -1361,6 +1389,16 @@ bank's record. ``tce_ingest_max`` runs ``tce_ingest`` with every input and
 bank state free and proves by k-induction (depth 4) that A(r) of every bank
 and antenna stays at or below 2048.
 
+The ingest harnesses tie ``detect_start`` low, so they say nothing about the
+jammed-tone detector. ``tce_ingest_detect`` runs the detector alone, with the
+raw words, the record figures and the LS port free and the packet format held
+from the start, as the PROCESS bank's configuration is. It proves by
+k-induction (depth 4) that the done pulse comes exactly Nrx (2 N/8 + 2) + 14
+cycles after the start and at no other time, and that raw reads are issued
+only in between, for every N and Nrx. Lemmas tie the request counters and
+every stage of the scan pipeline to the cycles since the start. With the
+bound in the harness raised by one cycle, the induction step fails.
+
 Results
 ~~~~~~~
 
@@ -1372,11 +1410,18 @@ added, all 27 proofs and the bounded run passed in 9 min 5 s at a load
 average of about 20, and the rows of those runs come from that run. With the
 four refill runs added instead, all 24 proofs and the bounded run passed in
 7 min 29 s (load average about 13), and the rows of the refill runs come
-from that run. The older proofs took longer there than below
+from that run. With the detector, all 21 proofs of that time and the
+bounded run passed in 5 min 16 s (load average about 15), and the times of
+``tce_seq`` and ``tce_seq_bound`` below come from that run. The older proofs took longer there than below
 (``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s). The ``abc
 pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
 before the claim-order assertion was added, and between 117 s and 157 s with
 it.
+With the jammed-tone detector in ingest, ``tce_ingest`` took 181 s,
+``tce_ingest_one_bank`` 133 s and ``tce_ingest_max`` 67 s on a machine with a
+load average of about 20, where ``tce_ingest`` without the detector took
+176 s and ``tce_ingest_max`` 10 s. The multipliers of the detector stay in
+the k-induction model of ``tce_ingest_max``.
 
 .. list-table::
    :header-rows: 1
@@ -1400,15 +1445,19 @@ it.
    * - ``tce_ingest``
      - abc pdr
      - pass
-     - 125 s
+     - 181 s
    * - ``tce_ingest_one_bank``
      - abc pdr
      - pass
-     - 38 s
+     - 133 s
    * - ``tce_ingest_max``
      - k-induction, depth 4
      - pass
-     - 12 s
+     - 67 s
+   * - ``tce_ingest_detect``
+     - k-induction, depth 4
+     - pass
+     - 3 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass
@@ -1440,11 +1489,11 @@ it.
    * - ``tce_seq``
      - k-induction, depth 3
      - pass
-     - 36 s
+     - 35 s
    * - ``tce_seq_bound``
      - k-induction, depth 2
      - pass
-     - 39 s
+     - 40 s
    * - ``tce_refill_exp``
      - k-induction, depth 2
      - pass

@@ -7,6 +7,7 @@ import sys
 import numpy as np
 
 from . import algo
+from . import fixed
 from . import stim
 
 PROFILE_TAPS = (5, 8, 12)
@@ -116,6 +117,243 @@ def interference_table(n_log, channels, snrs, niter, seed):
     return worst
 
 
+def detector_packets(n_log, snr, packets, seed, interferers, taps=8):
+    """Seeded 4x4 packets; yields the samples with and without the interferer."""
+    cfg = algo.Config(n_log=n_log)
+    cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+    used = np.flatnonzero(cfg.used())
+    for index in range(packets):
+        # the clean packet does not depend on the interferer
+        rng = np.random.default_rng([seed, 77, n_log, int(snr * 10), index, taps])
+        cfg.training = stim.random_training(rng)
+        response = stim.channel_taps(rng, 4, 4, taps, cfg.size)
+        count, level = interferers
+        tone_rng = np.random.default_rng([seed, 78, n_log, int(snr * 10), index, count])
+        tones = sorted(int(t) for t in tone_rng.choice(used, count, replace=False))
+        state = rng.bit_generator.state
+        clean = stim.receive(rng, cfg, response, snr, 8.0)
+        rng.bit_generator.state = state
+        jammed = stim.receive(rng, cfg, response, snr, 8.0, [(tones, level)])
+        yield cfg, tones, clean, jammed
+
+
+def detector_level_table(packets, seed):
+    """Flagged share and degradation against the interferer level, double precision."""
+    print("Detector against the interferer level: 4x4, four symbols, 8-tap profile, four tones,")
+    print("%d channels per point, double precision; degradation in dB against the clean channel"
+          % (packets * 16))
+    print("%5s %5s %6s %8s %9s %9s" % ("N", "SNR", "level", "flagged", "GAMMA 0", "GAMMA 12"))
+    for n_log in (0, 3):
+        for snr in (0.0, 10.0, 20.0, 30.0):
+            for level in (8.0, 10.0, 12.0, 14.0, 16.0, 20.0):
+                errors = dict(clean=0.0, off=0.0, on=0.0)
+                power = 0.0
+                hit = total = 0
+                for cfg, tones, clean, jammed in detector_packets(n_log, snr, packets, seed, (4, level)):
+                    used = cfg.used()
+                    truth = clean[3].reshape(16, cfg.size)[:, used]
+                    power += float(np.sum(np.abs(truth) ** 2))
+                    for name, samples, gamma in (("clean", clean, 0), ("off", jammed, 0),
+                                                 ("on", jammed, 12)):
+                        cfg.gamma = gamma
+                        result = algo.estimate_packet(cfg, *samples[:3], double=True)
+                        estimate = np.array([link["response"] for link in result["links"]])[:, used]
+                        errors[name] += float(np.sum(np.abs(estimate - truth) ** 2))
+                        if name == "on":
+                            hit += int(result["jammed"][:, tones].sum())
+                            total += 4 * len(tones)
+                print("%5d %5g %6g %8.3f %+9.2f %+9.2f" % (
+                    64 << n_log, snr, level, hit / total,
+                    db(errors["off"] / power) - db(errors["clean"] / power),
+                    db(errors["on"] / power) - db(errors["clean"] / power)))
+    print()
+
+
+def detector_margin_table(packets, seed):
+    """Largest clean-tone and smallest interferer-tone ratios to the censored and neighbour means."""
+    print("Detector margin: Ptone over the censored mean (mean), and the smaller of that and Ptone")
+    print("over the neighbour mean (both), for clean tones and 20 dB interferer tones (four tones),")
+    print("4x4, four symbols, %d packets per profile (5, 8 and 12 taps) and point; a tone is raised"
+          % packets)
+    print("when both exceeds GAMMA")
+    print("%5s %5s %12s %12s %12s" % ("N", "SNR", "clean mean", "clean both", "jammed both"))
+    for n_log in (0, 3):
+        for snr in (0.0, 10.0, 20.0, 30.0):
+            clean_max = clean_both = 0.0
+            jammed_min = math.inf
+            for taps in PROFILE_TAPS:
+                for cfg, tones, clean, jammed in detector_packets(n_log, snr, packets, seed,
+                                                                  (4, 20.0), taps):
+                    known = np.array([cfg.used()] * 4)
+                    for samples, is_jammed in ((clean, False), (jammed, True)):
+                        _, figures = fixed.detect(samples[0], samples[1], samples[2], cfg.used(), 4, 12)
+                        power = fixed.tone_power(samples[0], samples[1], 4)
+                        for r in range(4):
+                            figure = figures[r]
+                            ratio = power[r] * figure["kept_count"] / figure["kept_sum"]
+                            near = np.where(figure["near_sum"] > 0,
+                                            power[r] * figure["near_count"]
+                                            / np.maximum(figure["near_sum"], 1), 0.0)
+                            near[(figure["near_sum"] == 0) & (figure["near_count"] > 0)] = math.inf
+                            both = np.minimum(ratio, near)
+                            if is_jammed:
+                                jammed_min = min(jammed_min, float(both[tones].min()))
+                            else:
+                                clean_max = max(clean_max, float(ratio[known[r]].max()))
+                                clean_both = max(clean_both, float(both[known[r]].max()))
+            print("%5d %5g %12.2f %12.2f %12.2f" % (64 << n_log, snr, clean_max, clean_both,
+                                                     jammed_min))
+    print()
+
+
+def detector_width_table(packets, seed):
+    """Flagged share against the number of 20 dB interferer tones, at 10 dB SNR."""
+    print("Detector against the number of 20 dB interferer tones, 10 dB SNR, %d packets per point"
+          % packets)
+    print("%5s %6s %8s" % ("N", "tones", "flagged"))
+    for n_log, counts in ((0, (4, 8, 10, 12, 16)), (3, (4, 16, 32, 64))):
+        for count in counts:
+            hit = total = 0
+            for cfg, tones, _, jammed in detector_packets(n_log, 10.0, packets, seed, (count, 20.0)):
+                flags, _ = fixed.detect(jammed[0], jammed[1], jammed[2], cfg.used(), 4, 12)
+                hit += int(flags[:, tones].sum())
+                total += 4 * count
+            print("%5d %6d %8.3f" % (64 << n_log, count, hit / total))
+    print()
+
+
+def detector_clean_table(packets, seed):
+    """Clean tones flagged per antenna, per stream and symbol count, profile, size and SNR."""
+    print("Detector on clean channels: 4 antennas, %d packets per point (%d antennas), GAMMA 12,"
+          % (packets, 4 * packets))
+    print("shared flags; flagged: clean antenna tones flagged, of all known antenna tones;")
+    print("antennas: antennas with at least one flagged tone")
+    print("%5s %4s %4s %7s %5s %10s %8s %9s" % ("N", "Nsym", "Nss", "profile", "SNR", "tones",
+                                              "flagged", "antennas"))
+    totals = {}
+    for n_log in (0, 3):
+        for nsym, nss in ((4, 1), (4, 2), (4, 4), (1, 1), (2, 2)):
+            cfg = algo.Config(n_log=n_log, nss=nss, nsym=nsym)
+            cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+            for taps in PROFILE_TAPS:
+                for snr in (0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0):
+                    flagged = antennas = tones = 0
+                    for index in range(packets):
+                        rng = np.random.default_rng([seed, 81, n_log, nsym, nss, taps, int(snr), index])
+                        cfg.training = stim.random_training(rng)
+                        response = stim.channel_taps(rng, 4, nss, taps, cfg.size)
+                        yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0)
+                        flags, _ = fixed.detect(yi, yq, erase, cfg.used(), nsym, 12)
+                        flagged += int(flags.sum())
+                        antennas += int(flags.any(axis=1).sum())
+                        tones += 4 * int(cfg.used().sum())
+                    key = (64 << n_log, nsym, nss)
+                    total = totals.setdefault(key, [0, 0, 0])
+                    total[0] += tones
+                    total[1] += flagged
+                    total[2] += antennas
+                    print("%5d %4d %4d %7d %5g %10d %8d %9d" % (64 << n_log, nsym, nss, taps, snr,
+                                                              tones, flagged, antennas))
+    print("Totals over the three profiles and seven SNR points:")
+    for (size, nsym, nss), (tones, flagged, antennas) in totals.items():
+        print("%5d %4d %4d %10d antenna tones, %d flagged, %d of %d antennas with a flag"
+              % (size, nsym, nss, tones, flagged, antennas, 4 * 21 * packets))
+    print()
+
+
+def detector_equal_tap_table(seed):
+    """Clean tones flagged on channels of equal in-phase taps, one stream, four symbols."""
+    print("Detector on equal-tap channels: one stream, four symbols, taps of equal amplitude and phase,")
+    print("tone rms at full scale / 8, one antenna; flagged tones without noise and at 30 dB")
+    print("%5s %5s %8s %8s" % ("N", "taps", "no noise", "30 dB"))
+    for n_log in (0, 3):
+        cfg = algo.Config(n_log=n_log, nss=1, nsym=4, nrx=1)
+        cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+        cfg.training = stim.random_training(np.random.default_rng([seed, 82]))
+        size = cfg.size
+        for taps in sorted({1, 2, 4, 8, 12, 16, size // 16, size // 8, size // 4}):
+            response = np.zeros((1, 1, size), dtype=complex)
+            response[0, 0, :taps] = 1.0 / np.sqrt(taps)
+            cells = []
+            for snr in (300.0, 30.0):
+                rng = np.random.default_rng([seed, 83, n_log, taps])
+                yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0)
+                flags, _ = fixed.detect(yi[:, :1], yq[:, :1], erase[:, :1], cfg.used(), 4, 12)
+                cells.append(int(flags.sum()))
+            print("%5d %5d %8d %8d" % (size, taps, cells[0], cells[1]))
+    print()
+
+
+def detector_interferer_table(packets, seed):
+    """Interferer tones flagged, same level or Rayleigh-faded per antenna, own and shared flags."""
+    print("Detector on four 20 dB interferer tones, 4x4, four symbols, 8-tap profile, %d packets"
+          % packets)
+    print("per point (%d interferer antenna tones); own: each antenna's own flags, shared: after"
+          % (16 * packets))
+    print("sharing; false: other antenna tones flagged after sharing")
+    print("%5s %5s %7s %9s %8s %8s %8s" % ("N", "SNR", "fading", "tones", "own", "shared", "false"))
+    for n_log in (0, 3):
+        cfg = algo.Config(n_log=n_log)
+        cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+        used = np.flatnonzero(cfg.used())
+        for snr in (0.0, 10.0, 30.0):
+            for faded in (False, True):
+                for adjacent in (False, True):
+                    own = shared = false = 0
+                    for index in range(packets):
+                        rng = np.random.default_rng([seed, 84, n_log, int(snr), faded, adjacent, index])
+                        cfg.training = stim.random_training(rng)
+                        response = stim.channel_taps(rng, 4, 4, 8, cfg.size)
+                        if adjacent:
+                            first = int(rng.integers(0, len(used) - 3))
+                            tones = [int(k) for k in used[first:first + 4]]
+                        else:
+                            tones = sorted(int(k) for k in rng.choice(used, 4, replace=False))
+                        yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0, [(tones, 20.0)],
+                                                        faded=faded)
+                        flags, figures = fixed.detect(yi, yq, erase, cfg.used(), 4, 12)
+                        own += sum(int(figure["own"][tones].sum()) for figure in figures)
+                        shared += int(flags[:, tones].sum())
+                        false += int(flags.sum()) - int(flags[:, tones].sum())
+                    print("%5d %5g %7s %9s %8d %8d %8d" % (
+                        64 << n_log, snr, "Rayleigh" if faded else "none",
+                        "adjacent" if adjacent else "random", own, shared, false))
+    print()
+
+
+def detector_erasure_table(packets, seed):
+    """Flags with erased samples, at every size, four 20 dB interferer tones."""
+    print("Detector with erase flags: each sample erased with the given probability, four 20 dB")
+    print("interferer tones, 8-tap profile, SNR drawn from 0, 10, 20 and 30 dB, %d packets per point"
+          % packets)
+    print("%5s %7s %10s %10s %8s" % ("N", "erased", "jammed", "flagged", "others"))
+    for n_log in range(4):
+        for share in (0.0, 0.025, 0.075):
+            cfg = algo.Config(n_log=n_log)
+            cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+            used = np.flatnonzero(cfg.used())
+            jammed_known = hit = others = 0
+            for index in range(packets):
+                rng = np.random.default_rng([seed, 80, n_log, int(share * 1000), index])
+                cfg.training = stim.random_training(rng)
+                response = stim.channel_taps(rng, 4, 4, 8, cfg.size)
+                tones = sorted(int(t) for t in rng.choice(used, 4, replace=False))
+                snr = float(rng.choice([0.0, 10.0, 20.0, 30.0]))
+                erase = rng.random((4, 4, cfg.size)) < share
+                yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0, [(tones, 20.0)],
+                                                erase=erase)
+                flags, _ = fixed.detect(yi, yq, erase, cfg.used(), 4, 12)
+                known = cfg.used()[None, :] & ~erase.any(axis=0)
+                interferer = np.zeros(cfg.size, dtype=bool)
+                interferer[tones] = True
+                jammed_known += int((known & interferer).sum())
+                hit += int((flags & interferer).sum())
+                others += int((flags & ~interferer).sum())
+            print("%5d %6.1f%% %10d %10d %8d" % (64 << n_log, 100 * share, jammed_known, hit, others))
+    print("  jammed: interferer tones known after ingest; flagged: those flagged; others: other tones flagged")
+    print()
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--channels", type=int, default=20)
@@ -123,7 +361,19 @@ def main(argv=None):
     parser.add_argument("--iterations", type=int, default=3)
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--no-interference", action="store_true")
+    parser.add_argument("--detector", action="store_true",
+                        help="only the jammed-tone detector tables, with --channels packets per point")
     args = parser.parse_args(argv)
+    if args.detector:
+        packets = max(1, -(-args.channels // 16))
+        detector_level_table(packets, args.seed)
+        detector_margin_table(packets, args.seed)
+        detector_width_table(packets, args.seed)
+        detector_clean_table(4 * packets, args.seed)
+        detector_equal_tap_table(args.seed)
+        detector_interferer_table(4 * packets, args.seed)
+        detector_erasure_table(4 * packets, args.seed)
+        return 0
     snrs = [0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0]
     sizes = [0, 3] if args.n512 else [0]
     for n_log in sizes:

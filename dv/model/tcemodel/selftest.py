@@ -7,7 +7,9 @@ from fractions import Fraction
 
 import numpy as np
 
+from . import algo
 from . import fixed
+from . import stim
 
 # Transform error bounds, in output LSB (mantissa units after renormalization).
 # The halves-up rounding of the halving stages leaves a small coherent bias,
@@ -193,6 +195,112 @@ def check_tapdet(tally):
     tally.check(res["taps"] == 3 and res["flags"] == fixed.FLAG_NOISE_ONLY, "tapdet noise only")
 
 
+def check_detector(tally, rng):
+    size = 64
+    used = np.zeros(size, dtype=bool)
+    used[1:53] = True
+    yi = np.full((4, 1, size), 100, dtype=np.int64)
+    yq = np.zeros((4, 1, size), dtype=np.int64)
+    clear = np.zeros((4, 1, size), dtype=bool)
+    yi[:, 0, [5, 20, 40]] = 1000
+    flags, figures = fixed.detect(yi, yq, clear, used, 4, 12)
+    tally.check(list(np.flatnonzero(flags[0])) == [5, 20, 40], "detector flags the strong tones")
+    tally.check(figures[0]["kept_count"] == 49 and figures[0]["kept_sum"] == 49 * 40000
+                and figures[0]["samples"] == 208, "detector censored sum")
+    flags, _ = fixed.detect(yi, yq, clear, used, 4, 0)
+    tally.check(not flags.any(), "detector off at GAMMA = 0")
+
+    # An erased sample leaves its tone unflagged and out of every sum.
+    erase = clear.copy()
+    erase[2, 0, 20] = True
+    flags, figures = fixed.detect(yi, yq, erase, used, 4, 12)
+    tally.check(list(np.flatnonzero(flags[0])) == [5, 40] and figures[0]["samples"] == 207
+                and figures[0]["sample_sum"] == 4 * (49 * 10000 + 3 * 1000000) - 1000000,
+                "detector with an erased sample")
+
+    # Weak tones erased in one symbol each can censor every known tone, which flags nothing.
+    yi = np.zeros((4, 1, size), dtype=np.int64)
+    yi[:, 0, 1] = 500
+    erase = clear.copy()
+    erase[0, 0, 2:53] = True
+    flags, figures = fixed.detect(yi, yq, erase, used, 4, 12)
+    tally.check(figures[0]["kept_count"] == 0 and not flags.any(), "detector with no kept tone")
+
+    # Kept tones of zero power flag nothing.
+    yi = np.zeros((1, 1, size), dtype=np.int64)
+    yi[0, 0, 7] = 50
+    flags, figures = fixed.detect(yi, yq[:1], clear[:1], used, 1, 1)
+    tally.check(not flags.any() and figures[0]["kept_sum"] == 0, "detector with a zero kept sum")
+
+    # A nearly silent antenna: one sample of (1, 0) on each of 12 tones.
+    yi = np.zeros((4, 1, size), dtype=np.int64)
+    yi[0, 0, 1:13] = 1
+    flags, figures = fixed.detect(yi, yq, clear, used, 4, 12)
+    tally.check(not flags.any() and figures[0]["kept_count"] == 40, "detector on a silent antenna")
+
+    # Eight equal taps of 100 fit the prefix. Their main lobe at tones 1 to 3
+    # and 61 to 63 passes the test against the mean but not the local one.
+    standard = stim.standard_used(0)
+    lobe = np.fft.fft(np.r_[np.full(8, 100.0), np.zeros(size - 8)]) * standard
+    cover = fixed.cover_matrix(0x6CA0)[0, :4]
+    yi = np.rint(np.outer(cover, lobe.real)).astype(np.int64)[:, None, :]
+    yq = np.rint(np.outer(cover, lobe.imag)).astype(np.int64)[:, None, :]
+    flags, figures = fixed.detect(yi, yq, clear, standard, 4, 12)
+    power = fixed.tone_power(yi, yq, 4)[0]
+    above = power * figures[0]["kept_count"] > 12 * figures[0]["kept_sum"]
+    tally.check(list(np.flatnonzero(above)) == [1, 2, 3, 61, 62, 63] and not flags.any(),
+                "detector on eight equal taps")
+    yq = np.zeros((4, 1, size), dtype=np.int64)
+
+    # A tone flagged on one antenna is flagged on every antenna that knows it.
+    yi = np.full((4, 4, size), 100, dtype=np.int64)
+    yi[:, 2, 30] = 1000
+    erase = np.zeros((4, 4, size), dtype=bool)
+    erase[3, 1, 30] = True
+    flags, figures = fixed.detect(yi, np.zeros_like(yi), erase, used, 4, 12)
+    tally.check([list(np.flatnonzero(row)) for row in flags] == [[30], [], [30], [30]]
+                and [int(f["own"].sum()) for f in figures] == [0, 0, 1, 0],
+                "detector shares a flag between antennas")
+
+    # Rails on every sample fit the sums, and random input never flags every known tone.
+    rails = np.full((4, 4, 512), -2048, dtype=np.int64)
+    flags, figures = fixed.detect(rails, rails, np.zeros((4, 4, 512), dtype=bool),
+                                  np.ones(512, dtype=bool), 4, 255)
+    tally.check(not flags.any() and figures[0]["kept_count"] == 512, "detector at the rails")
+    emptied = 0
+    for _ in range(200):
+        nsym = int(rng.integers(1, 5))
+        gamma = int(rng.integers(1, 256))
+        scale = rng.choice([1, 10, 300, 2047], size=(nsym, 4, 64))
+        yi = np.rint(rng.standard_normal((nsym, 4, 64)) * scale).clip(-2048, 2047).astype(np.int64)
+        yq = np.rint(rng.standard_normal((nsym, 4, 64)) * scale).clip(-2048, 2047).astype(np.int64)
+        erase = rng.random((nsym, 4, 64)) < 0.3 * rng.random()
+        used = rng.random(64) < rng.random()
+        flags, figures = fixed.detect(yi, yq, erase, used, nsym, gamma)
+        known = used[None, :] & ~erase.any(axis=0)
+        own = np.array([figure["own"] for figure in figures])
+        emptied += int(np.sum(known.any(axis=1) & ~(known & ~own).any(axis=1)))
+        emptied += int(np.sum(flags & ~known))
+    tally.check(emptied == 0, "the own flags leave a known tone on every antenna")
+
+    # A jammed packet: flags on every antenna below Nrx, fewer known tones
+    # from iteration 1, and the same flags in both modes.
+    cfg = algo.Config(nrx=2, nss=2, nsym=2, niter=2)
+    cfg.tone_map = stim.map_words(stim.standard_used(0))
+    cfg.training = stim.random_training(rng)
+    response = stim.channel_taps(rng, 2, 2, 8, cfg.size)
+    yi, yq, erase, _ = stim.receive(rng, cfg, response, 20.0, 8.0, [([3, 20, 45], 20.0)])
+    erase[1, 0, 20] = True
+    bit = algo.estimate_packet(cfg, yi, yq, erase)
+    dbl = algo.estimate_packet(cfg, yi, yq, erase, double=True)
+    tally.check(bit["flagged"] == [2, 3, 0, 0] and np.array_equal(bit["jammed"], dbl["jammed"])
+                and list(np.flatnonzero(bit["jammed"][0])) == [3, 45]
+                and list(np.flatnonzero(bit["jammed"][1])) == [3, 20, 45],
+                "detector flags a jammed packet in both modes")
+    tally.check([link["trace"][0]["known"] for link in bit["links"]] == [49, 49, 49, 49],
+                "flagged and erased tones leave K")
+
+
 def main():
     tally = Tally()
     rng = np.random.default_rng(20261220)
@@ -203,6 +311,7 @@ def main():
     check_interpolation(tally)
     check_noise(tally, rng)
     check_tapdet(tally)
+    check_detector(tally, rng)
     print("%d passed, %d failed" % (tally.passed, tally.failed))
     return 1 if tally.failed else 0
 
