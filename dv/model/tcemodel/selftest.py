@@ -301,6 +301,152 @@ def check_detector(tally, rng):
                 "flagged and erased tones leave K")
 
 
+def rule_detect(yi, yq, erase, used, nsym, gamma):
+    """The detector rule of the interface specification, one integer at a time.
+
+    Written apart from fixed.detect, without arrays, so that each can check
+    the other. Returns the shared flags and per antenna the own flags and
+    the figures, as lists.
+    """
+    antennas = len(yi[0])
+    size = len(used)
+    own, figures = [], []
+    for r in range(antennas):
+        usable = [bool(used[k]) and not any(erase[n][r][k] for n in range(nsym)) for k in range(size)]
+        ptone = [sum(int(yi[n][r][k]) ** 2 + int(yq[n][r][k]) ** 2 for n in range(nsym))
+                 for k in range(size)]
+        nsamp = 0
+        psum = 0
+        for n in range(nsym):
+            for k in range(size):
+                if used[k] and not erase[n][r][k]:
+                    nsamp += 1
+                    psum += int(yi[n][r][k]) ** 2 + int(yq[n][r][k]) ** 2
+        kept = [usable[k] and ptone[k] * nsamp <= 4 * nsym * psum for k in range(size)]
+        nkept = sum(kept)
+        pkept = sum(ptone[k] for k in range(size) if kept[k])
+        raised = [False] * size
+        nnear = [0] * size
+        pnear = [0] * size
+        for k in range(size):
+            for d in range(4, 8):
+                for j in ((k + d) % size, (k - d) % size):
+                    if kept[j]:
+                        nnear[k] += 1
+                        pnear[k] += ptone[j]
+            raised[k] = (gamma != 0 and usable[k] and pkept > 0
+                         and ptone[k] * nkept > gamma * pkept
+                         and ptone[k] * nnear[k] > gamma * pnear[k])
+        own.append(raised)
+        figures.append(dict(samples=nsamp, sample_sum=psum, kept_count=nkept, kept_sum=pkept,
+                            near_count=nnear, near_sum=pnear, usable=usable))
+    flags = [[figures[r]["usable"][k] and any(own[a][k] for a in range(antennas))
+              for k in range(size)] for r in range(antennas)]
+    return flags, own, figures
+
+
+def check_detector_examples(tally):
+    # First example of "Jammed-tone detector": N = 64, tones 1 to 52, every
+    # sample (100, 0) but tones 5, 20 and 40 of antenna 2 at (1000, 0)
+    size = 64
+    used = np.zeros(size, dtype=bool)
+    used[1:53] = True
+    yi = np.full((4, 4, size), 100, dtype=np.int64)
+    yq = np.zeros((4, 4, size), dtype=np.int64)
+    yi[:, 2, [5, 20, 40]] = 1000
+    clear = np.zeros((4, 4, size), dtype=bool)
+    flags, figures = fixed.detect(yi, yq, clear, used, 4, 12)
+    jam = figures[2]
+    tally.check(jam["samples"] == 208 and jam["sample_sum"] == 13960000, "first example Nsamp, Psum")
+    tally.check(jam["kept_count"] == 49 and jam["kept_sum"] == 1960000, "first example Nkept, Pkept")
+    tally.check(int(jam["near_count"][5]) == 5 and int(jam["near_sum"][5]) == 200000,
+                "first example Nnear, Pnear of tone 5")
+    tally.check([list(np.flatnonzero(f["own"])) for f in figures] == [[], [], [5, 20, 40], []],
+                "first example raised on antenna 2 alone")
+    tally.check(all(list(np.flatnonzero(row)) == [5, 20, 40] for row in flags),
+                "first example flags on all four antennas")
+    tally.check(all(f["kept_count"] == 52 and f["kept_sum"] == 52 * 40000
+                    for r, f in enumerate(figures) if r != 2), "first example clean antennas")
+
+    cfg = algo.Config(nrx=4, nss=4, nsym=4, niter=3)
+    cfg.tone_map = stim.map_words(used)
+    result = algo.estimate_packet(cfg, yi, yq, clear)
+    tally.check(result["flagged"] == [3, 3, 3, 3], "first example header counts")
+    tally.check(all(link["trace"][0]["known"] == 49 for link in result["links"]),
+                "first example K = 49 on every link")
+    tally.check(result["erased"] == 0 and all(link["excised"] == 0 for link in result["links"]),
+                "first example flags are neither erased nor excised")
+
+    # Second example: eight equal taps of (100, 0), one stream, four
+    # symbols, no noise, standard map
+    standard = stim.standard_used(0)
+    lobe = np.fft.fft(np.r_[np.full(8, 100.0), np.zeros(size - 8)]) * standard
+    yi = np.rint(np.outer(np.ones(4), lobe.real)).astype(np.int64)[:, None, :]
+    yq = np.rint(np.outer(np.ones(4), lobe.imag)).astype(np.int64)[:, None, :]
+    clear = np.zeros((4, 1, size), dtype=bool)
+    flags, figures = fixed.detect(yi, yq, clear, standard, 4, 12)
+    lobe_figures = figures[0]
+    power = fixed.tone_power(yi, yq, 4)[0]
+    tally.check(lobe_figures["samples"] == 208 and lobe_figures["sample_sum"] == 17649872,
+                "second example Nsamp, Psum")
+    tally.check(lobe_figures["kept_count"] == 46 and lobe_figures["kept_sum"] == 5444840,
+                "second example Nkept, Pkept")
+    above = power * lobe_figures["kept_count"] > 12 * lobe_figures["kept_sum"]
+    tally.check(list(np.flatnonzero(above)) == [1, 2, 3, 61, 62, 63] and int(power[1]) == 2431700,
+                "second example main lobe passes the first comparison")
+    tally.check(int(lobe_figures["near_count"][1]) == 7 and int(lobe_figures["near_sum"][1]) == 2735060
+                and int(power[3] * lobe_figures["near_count"][3]) == 7931520
+                and 12 * int(lobe_figures["near_sum"][3]) == 14709600,
+                "second example neighbours of tones 1 and 3")
+    tally.check(not flags.any(), "second example flags no tone")
+    cfg = algo.Config(nrx=1, nss=1, nsym=4, niter=3)
+    cfg.tone_map = stim.map_words(standard)
+    padded = np.zeros((4, 4, size), dtype=np.int64)
+    padded_q = np.zeros((4, 4, size), dtype=np.int64)
+    padded[:, :1] = yi
+    padded_q[:, :1] = yq
+    result = algo.estimate_packet(cfg, padded, padded_q, np.zeros((4, 4, size), dtype=bool))
+    tally.check(result["flagged"] == [0, 0, 0, 0], "second example header counts")
+
+
+def check_detector_rule(tally, rng):
+    """fixed.detect against the rule written out tone by tone."""
+    mismatches = []
+    for trial in range(120):
+        n_log = int(rng.choice([0, 0, 0, 1, 3]))
+        size = 64 << n_log
+        nsym = int(rng.integers(1, 5))
+        antennas = int(rng.integers(1, 5))
+        gamma = int(rng.choice([0, 1, 2, 4, 12, 12, 30, 255]))
+        scale = rng.choice([1, 30, 300, 1000], size=(1, antennas, 1))
+        yi = np.rint(rng.standard_normal((nsym, antennas, size)) * scale).clip(-2048, 2047)
+        yq = np.rint(rng.standard_normal((nsym, antennas, size)) * scale).clip(-2048, 2047)
+        jammers = rng.integers(0, size, int(rng.integers(0, 6)))
+        reach = rng.random(antennas) < 0.7
+        yi[:, :, jammers] += (rng.choice([-1, 1], (nsym, antennas, len(jammers)))
+                              * 1500 * reach[None, :, None])
+        yi = yi.clip(-2048, 2047).astype(np.int64)
+        yq = yq.astype(np.int64)
+        erase = rng.random((nsym, antennas, size)) < 0.2 * rng.random()
+        erase[:, :, jammers[:1]] |= rng.random((nsym, antennas, 1)) < 0.3
+        used = rng.random(size) < rng.uniform(0.2, 1.0)
+        flags, figures = fixed.detect(yi, yq, erase, used, nsym, gamma)
+        want_flags, want_own, want_figures = rule_detect(yi.tolist(), yq.tolist(), erase.tolist(),
+                                                         used.tolist(), nsym, gamma)
+        same = flags.tolist() == want_flags
+        if gamma != 0:
+            for r in range(antennas):
+                got, want = figures[r], want_figures[r]
+                same = same and got["own"].tolist() == want_own[r]
+                same = same and all(int(got[key]) == want[key]
+                                    for key in ("samples", "sample_sum", "kept_count", "kept_sum"))
+                same = same and got["near_count"].tolist() == want["near_count"]
+                same = same and got["near_sum"].tolist() == want["near_sum"]
+        if not same:
+            mismatches.append(trial)
+    tally.check(not mismatches, "detector against the rule tone by tone (trials %s)" % mismatches[:5])
+
+
 def main():
     tally = Tally()
     rng = np.random.default_rng(20261220)
@@ -312,6 +458,8 @@ def main():
     check_noise(tally, rng)
     check_tapdet(tally)
     check_detector(tally, rng)
+    check_detector_examples(tally)
+    check_detector_rule(tally, rng)
     print("%d passed, %d failed" % (tally.passed, tally.failed))
     return 1 if tally.failed else 0
 
