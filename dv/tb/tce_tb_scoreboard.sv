@@ -17,6 +17,13 @@ module tce_tb_scoreboard
 
   localparam int MESSAGE_LIMIT = 20;
 
+  // Detector marks of an expected packet, from the model
+  localparam int MARK_DETECTED = 0;
+  localparam int MARK_SHARED = 1;
+  localparam int MARK_SATURATED = 2;
+  localparam int MARK_NO_TONES = 3;
+  localparam int MARKS = 4;
+
   /* verilator lint_off UNDRIVEN */
   // Lint reports the sampled copies of clocking inputs as undriven.
   clocking cb @(posedge i_clk);
@@ -34,6 +41,7 @@ module tce_tb_scoreboard
   bit                          packet_required      [$];
   int                          packet_first         [$];
   int                          packet_length        [$];
+  logic        [    MARKS-1:0] packet_marks         [$];
   logic        [M_TUSER_W-1:0] beat_tuser           [$];
   logic                        beat_tlast           [$];
   logic        [M_TDATA_W-1:0] beat_tdata           [$];
@@ -44,6 +52,8 @@ module tce_tb_scoreboard
   int                          current_packet = -1;
   bit                          in_packet = 1'b0;
   int                          beat_index = 0;
+  bit                          packet_clean = 1'b0;
+  logic        [    MARKS-1:0] matched_marks = '0;
   bit                          pending = 1'b0;
   int unsigned                 packets_received = 0;
   int unsigned                 beats_received = 0;
@@ -54,6 +64,23 @@ module tce_tb_scoreboard
   int unsigned                 messages = 0;
   int                          dump_fd = 0;
 
+  // Marks named after the kind on a PKT line
+  function automatic bit parse_marks(input string line, output logic [MARKS-1:0] marks);
+    string name;
+    marks = '0;
+    for (int index = 2; index < field_count(line); index++) begin
+      name = field(line, index);
+      case (name)
+        "detected": marks[MARK_DETECTED] = 1'b1;
+        "shared": marks[MARK_SHARED] = 1'b1;
+        "saturated": marks[MARK_SATURATED] = 1'b1;
+        "no_tones": marks[MARK_NO_TONES] = 1'b1;
+        default: return 1'b0;
+      endcase
+    end
+    return 1'b1;
+  endfunction
+
   task automatic load(input string path, output bit ok);
     int    fd;
     int    line_number;
@@ -62,6 +89,7 @@ module tce_tb_scoreboard
     string line;
     string word;
     string kind;
+    logic [MARKS-1:0] marks;
     string tuser_text;
     string tlast_text;
     string tdata_text;
@@ -87,9 +115,9 @@ module tce_tb_scoreboard
 
       if (word == "PKT") begin
         fields = $sscanf(line, "%*s %s", kind);
-        if (open || fields != 1 || field_count(
-                line
-            ) != 2 || (kind != "REQUIRED" && kind != "OPTIONAL")) begin
+        if (open || fields != 1 || !parse_marks(
+                line, marks
+            ) || (kind != "REQUIRED" && kind != "OPTIONAL")) begin
           $display("FAIL %s:%0d: cannot parse '%s'", path, line_number, line);
           $fclose(fd);
           return;
@@ -98,6 +126,7 @@ module tce_tb_scoreboard
         packet_required.push_back(kind == "REQUIRED");
         packet_first.push_back(beat_tuser.size());
         packet_length.push_back(0);
+        packet_marks.push_back(marks);
 
       end else if (word == "ENDPKT") begin
         if (!open || line != "ENDPKT" || packet_length[$] == 0) begin
@@ -191,8 +220,9 @@ module tce_tb_scoreboard
         $display("NOTE optional packet %0d not received", packet);
         packet++;
       end
-      in_packet  = 1'b1;
+      in_packet = 1'b1;
       beat_index = 0;
+      packet_clean = 1'b1;
       if (packet < packet_required.size()) begin
         current_packet = packet;
         next_packet = packet + 1;
@@ -231,7 +261,8 @@ module tce_tb_scoreboard
       index = packet_first[current_packet] + beat_index;
       if (beat_tuser[index] == tuser && beat_tlast[index] == tlast && beat_tdata[index] == tdata)
         passed++;
-      else
+      else begin
+        packet_clean = 1'b0;
         fail($sformatf(
              "cycle %0d: packet %0d beat %0d\n  expected %h %0d %h\n  received %h %0d %h",
              cycle,
@@ -244,7 +275,9 @@ module tce_tb_scoreboard
              tlast,
              tdata
              ));
+      end
     end
+    if (current_packet < 0 || beat_index >= packet_length[current_packet]) packet_clean = 1'b0;
     beat_index++;
 
     // End of packet
@@ -256,6 +289,8 @@ module tce_tb_scoreboard
              beat_index,
              packet_length[current_packet]
              ));
+      if (current_packet >= 0 && packet_clean && beat_index == packet_length[current_packet])
+        matched_marks = packet_marks[current_packet];
       in_packet = 1'b0;
       packets_received++;
       if (dump_fd != 0) $fdisplay(dump_fd, "ENDPKT");
@@ -274,6 +309,7 @@ module tce_tb_scoreboard
 
   // Monitor
   always @(cb) begin
+    matched_marks = '0;
     if (!cb.i_rst_n) begin
       if (in_packet) cut_packet();
       pending = 1'b0;
@@ -284,5 +320,35 @@ module tce_tb_scoreboard
       if (cb.i_tvalid && cb.i_tready) take_beat(cb.i_tuser, cb.i_tlast, cb.i_tdata, cb.i_cycle);
     end
   end
+
+  // Detector cover points. The counts are seen on header beat 1, and the
+  // marks come from the model on a packet whose every beat matched.
+  logic header1;
+  logic any_flag_count;
+  logic flag_count_full;
+
+  assign header1 = i_tvalid && i_tready && i_tuser[0] && i_tuser[3:1] == 3'd1;
+
+  always_comb begin
+    any_flag_count  = 1'b0;
+    flag_count_full = 1'b0;
+    for (int antenna = 0; antenna < 4; antenna++) begin
+      any_flag_count |= i_tdata[32*antenna+24+:8] != 8'd0;
+      flag_count_full |= i_tdata[32*antenna+24+:8] == 8'd255;
+    end
+  end
+
+  c_detector_flag_count :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) header1 && any_flag_count);
+  c_detector_flag_count_255 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) header1 && flag_count_full);
+  c_detector_ran :
+  cover property (@(posedge i_clk) matched_marks[MARK_DETECTED]);
+  c_detector_shared_flag :
+  cover property (@(posedge i_clk) matched_marks[MARK_SHARED]);
+  c_detector_count_saturated :
+  cover property (@(posedge i_clk) matched_marks[MARK_SATURATED]);
+  c_detector_no_tones :
+  cover property (@(posedge i_clk) matched_marks[MARK_NO_TONES]);
 
 endmodule

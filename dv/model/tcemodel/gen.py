@@ -7,6 +7,7 @@ import sys
 
 import numpy as np
 
+from . import fixed
 from . import packet as block_model
 from . import stim
 
@@ -218,7 +219,8 @@ class Generator:
         """Moves newly finished packets into the expected list."""
         while len(self.pending) < len(self.block.outbox):
             packet = self.block.outbox[len(self.pending)]
-            entry = dict(required=True, beats=packet.beats, seq=packet.seq)
+            entry = dict(required=True, beats=packet.beats, seq=packet.seq,
+                         marks=detector_marks(packet, self.block.excision_en))
             self.expected.append(entry)
             self.pending.append(entry)
 
@@ -292,6 +294,13 @@ class Generator:
             self.apb_read(addr)
         if self.block.status_known() is not None:
             self.apb_read(0x00C)
+
+    def op_sweep(self, step):
+        """Writes every value from `first` to `last` to one register, each read back."""
+        addr = number(step["addr"])
+        for value in range(number(step["first"]), number(step["last"]) + 1):
+            self.apb_write(addr, value, 0xF, step.get("err"))
+            self.apb_read(addr)
 
     def op_apply(self, step):
         self.apb_write(0x008, 1)
@@ -422,9 +431,11 @@ class Generator:
             return stim.railed(self.rng, cfg)
         if kind == "noise":
             return stim.noise_only(self.rng, cfg, step.get("rms", 64.0))
+        if kind == "tones":
+            return tone_samples(step, cfg)
         chan = step.get("channel", {})
         response = stim.channel_taps(self.rng, cfg.nrx, cfg.nss, chan.get("taps", 5), cfg.size,
-                                     chan.get("offset", 0), chan.get("extra"))
+                                     chan.get("offset", 0), chan.get("extra"), chan.get("equal", False))
         erase = np.zeros((cfg.nsym, 4, cfg.size), dtype=bool)
         for spec in step.get("erase", []):
             symbols = spec.get("symbols", list(range(cfg.nsym)))
@@ -432,6 +443,7 @@ class Generator:
                 tones = np.flatnonzero(self.rng.random(cfg.size) < spec["fraction"])
             else:
                 tones = spec.get("tones", list(range(cfg.size)))
+            tones = [k for k in tones if k not in spec.get("except", [])]
             for n in symbols:
                 erase[n, spec["antenna"], tones] = True
         interferers = [(spec["tones"], spec.get("level_db", 20.0), spec.get("signs"),
@@ -519,6 +531,8 @@ class Generator:
         if step.get("excise_every_pass") or "excise_last_pass" in step:
             self.check_excisions(label or (latency or {}).get("label", ""),
                                  step.get("excise_last_pass"))
+        if "expect_flagged" in step or "expect_no_tones" in step:
+            self.check_detector(label or (latency or {}).get("label", ""), step)
 
     def check_excisions(self, label, last_pass=None):
         """Fails the case unless the last packet excised as the step says.
@@ -543,6 +557,28 @@ class Generator:
         if not good:
             raise CaseError("packet %s: the excisions per link and pass are %s" % (label, counts))
         self.comment("packet %s excises per link and pass: %s" % (label, counts))
+
+    def check_detector(self, label, step):
+        """Fails the case unless the last packet's flags and empty links are as the step says.
+
+        `expect_flagged` lists the flagged tones of antennas 0 to 3 before
+        the header's saturation, and `expect_no_tones` (one 0 or 1 per link,
+        link 0 first) the links that end with NO_TONES.
+        """
+        if not self.block.outbox or self.block.outbox[-1].result is None:
+            raise CaseError("packet %s: no estimate to check for flags" % label)
+        packet = self.block.outbox[-1]
+        result = packet.result
+        links = packet.cfg.nrx * packet.cfg.nss
+        no_tones = "".join("1" if link["flags"] & fixed.FLAG_NO_TONES else "0"
+                           for link in result["links"][:links])
+        wanted = step.get("expect_flagged")
+        if wanted is not None and list(wanted) != list(result["flagged"]):
+            raise CaseError("packet %s: the model flags %s tones per antenna" % (label, result["flagged"]))
+        if "expect_no_tones" in step and step["expect_no_tones"] != no_tones:
+            raise CaseError("packet %s: the links with NO_TONES are %s" % (label, no_tones))
+        self.comment("packet %s flags per antenna %s, NO_TONES per link %s, marks %s" % (
+            label, result["flagged"], no_tones, " ".join(detector_marks(packet, self.block.excision_en))))
 
     def op_random_packets(self, step):
         """Back-to-back packets with random configurations and tone maps."""
@@ -573,10 +609,67 @@ class Generator:
         self.emit("END")
 
 
+def tone_samples(step, cfg):
+    """Fixed samples: `level` on every tone, antenna and symbol, then each `set` entry.
+
+    An entry puts `value` on its `tones` (or on the tones k with k mod
+    every[0] in every[1]) of its `antennas` and `symbols` (all unless given).
+    """
+    shape = (cfg.nsym, 4, cfg.size)
+    level = step.get("level", [100, 0])
+    yi = np.full(shape, int(level[0]), dtype=np.int64)
+    yq = np.full(shape, int(level[1]), dtype=np.int64)
+    for entry in step.get("set", []):
+        if "every" in entry:
+            period, residues = entry["every"]
+            tones = [k for k in range(cfg.size) if k % period in residues]
+        else:
+            tones = [k for k in entry["tones"] if k < cfg.size]
+        antennas = entry.get("antennas", range(4))
+        symbols = [n for n in entry.get("symbols", range(cfg.nsym)) if n < cfg.nsym]
+        for n in symbols:
+            for a in antennas:
+                yi[n, a, tones] = int(entry["value"][0])
+                yq[n, a, tones] = int(entry["value"][1])
+    erase = np.zeros(shape, dtype=bool)
+    for spec in step.get("erase", []):
+        tones = spec.get("tones", list(range(cfg.size)))
+        keep = spec.get("except", [])
+        tones = [k for k in tones if k not in keep]
+        for n in spec.get("symbols", list(range(cfg.nsym))):
+            erase[n, spec["antenna"], tones] = True
+    return yi, yq, erase
+
+
+def detector_marks(packet, excision_en):
+    """Names of the detector's cover points that a packet reaches, by the model.
+
+    detected: the detector ran. shared: an antenna has a flag it did not
+    raise. saturated: a flag count above 255. no_tones: an antenna with
+    known tones after ingest lost them all to flags.
+    """
+    cfg = packet.cfg
+    if not excision_en or cfg.gamma == 0:
+        return []
+    marks = ["detected"]
+    rx = slice(0, cfg.nrx)
+    flags, figures = fixed.detect(packet.yi[:, rx], packet.yq[:, rx], packet.erase[:, rx],
+                                  cfg.used(), cfg.nsym, cfg.gamma)
+    if any((flags[r] & ~figures[r]["own"]).any() for r in range(cfg.nrx)):
+        marks.append("shared")
+    if any(count > 255 for count in packet.result["flagged"]):
+        marks.append("saturated")
+    known = cfg.used()[None, :] & ~packet.erase[:, rx].any(axis=0)
+    if any(known[r].any() and not (known[r] & ~flags[r]).any() for r in range(cfg.nrx)):
+        marks.append("no_tones")
+    return marks
+
+
 def render_expected(entries):
     out = []
     for entry in entries:
-        out.append("PKT %s" % ("REQUIRED" if entry["required"] else "OPTIONAL"))
+        out.append(" ".join(["PKT", "REQUIRED" if entry["required"] else "OPTIONAL"]
+                            + entry.get("marks", [])))
         for tuser, tlast, tdata in entry["beats"]:
             out.append("%04x %d %032x" % (tuser, tlast, tdata))
         out.append("ENDPKT")

@@ -57,15 +57,19 @@ def profile_power(taps):
     return power / power.sum()
 
 
-def channel_taps(rng, nrx, nss, taps, size, offset=0, extra=None):
+def channel_taps(rng, nrx, nss, taps, size, offset=0, extra=None, equal=False):
     """Rayleigh impulse responses (nrx, nss, size), advanced by `offset` samples.
 
     A positive offset moves the first taps to the end of the response, as a
-    receiver that starts its FFT window early would see them.
+    receiver that starts its FFT window early would see them. With `equal`
+    every link has `taps` equal real taps of the same total power instead.
     """
-    power = profile_power(taps)
-    gains = (rng.standard_normal((nrx, nss, taps)) + 1j * rng.standard_normal((nrx, nss, taps)))
-    gains *= np.sqrt(power / 2)
+    if equal:
+        gains = np.full((nrx, nss, taps), np.sqrt(1.0 / taps), dtype=complex)
+    else:
+        power = profile_power(taps)
+        gains = (rng.standard_normal((nrx, nss, taps)) + 1j * rng.standard_normal((nrx, nss, taps)))
+        gains *= np.sqrt(power / 2)
     response = np.zeros((nrx, nss, size), dtype=complex)
     response[:, :, :taps] = gains
     if extra:
