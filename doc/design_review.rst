@@ -290,8 +290,9 @@ the faults below, so the proposal must change before it is built. The
      - high
      - The scans read the known bits unmasked, and the mask is enabled when
        detection is done, with an assertion that it is off during a scan.
-     - Three back-to-back jammed packets, a clean packet after one that
-       flagged tone 63, and a first packet after reset from random state
+     - ``detect_back_to_back`` (three back-to-back jammed packets, a
+       clean packet after one that flagged tone 63, a jammed first packet
+       after reset from random flop state)
    * - D2
      - A clean channel whose power gathers in part of the band is flagged at
        its peak, because censoring takes the peak out of the mean. With one
@@ -304,8 +305,9 @@ the faults below, so the proposal must change before it is built. The
      - A rule that a channel within the prefix cannot trigger, for example
        comparing a candidate run with the tones on both sides of it, shown
        on one and two streams and on equal-tap channels.
-     - Model runs at Nss = 1 and 2 counting clean tones flagged, and a
-       directed case with the eight-tap channel
+     - ``make model MODEL_ARGS=--detector`` (clean tones flagged at Nss =
+       1, 2 and 4), the model self-test (second example), and
+       ``detect_equal_taps``
    * - D3
      - An interferer 20 dB above the signal on average but faded per
        antenna is found on only 84% (N = 64) to 90% (N = 512) of its antenna
@@ -315,7 +317,9 @@ the faults below, so the proposal must change before it is built. The
        on every antenna when any antenna flags it (1,200 of 1,200 found at
        N = 64 in the review's runs). K and the last known tone are then
        counted after every antenna is scanned.
-     - Acceptance runs with a per-antenna faded interferer
+     - ``make accept ACCEPT_ARGS=--faded``, and ``detect_2x2_n128``,
+       ``detect_wrap_n512`` and ``detect_back_to_back`` for interferers on
+       some antennas only
    * - D4
      - Bits 31:24 of ``CFG2`` are reserved today, so software that writes
        ``CFG2`` for ``BETA`` alone would set the new ``GAMMA`` field to 0
@@ -324,21 +328,22 @@ the faults below, so the proposal must change before it is built. The
      - medium
      - A new ``VERSION``, and a disable bit whose zero keeps the detector on
        or a rule that every ``CFG2`` write carries ``GAMMA``.
-     - ``registers_reset_values`` and a jammed case written with bits
-       31:24 at zero
+     - ``registers_reset_values``, ``detect_registers`` and
+       ``detect_legacy_cfg2``
    * - D5
      - An antenna that is nearly silent (one sample of 1 on 12 tones, every
        other sample 0) censors all 12 tones, leaves a kept mean of 0 and
        flags all 12, and reports a noise variance of 0.
      - low
      - Flag nothing when the kept mean is 0.
-     - A directed corner case with that input
+     - the model self-test and ``detect_corners``
    * - D6
      - The proposal says that NO_TONES comes from erasures alone, but the
        excision pass can also take K to 0.
      - low
      - Corrected in the text of the proposal.
-     - An excision case that removes the last known tones of a link
+     - ``excise_every_tone`` (excision) and
+       ``detect_flags_empty_antenna`` (flags)
    * - D7
      - The proposal's flag counts are 1/16 of the runs it describes, and its
        noise-only false-flag rate at one symbol leaves out the censoring
@@ -347,7 +352,8 @@ the faults below, so the proposal must change before it is built. The
      - The counts were right, because a point's 208 channels are the 16
        links of 13 packets, which have 52 receive antennas. The proposal now
        says what each count covers. The one-symbol rate is corrected.
-     - A model run of the acceptance points that prints the census
+     - ``make accept ACCEPT_ARGS=--model`` (detector census per point) and
+       ``make model MODEL_ARGS=--detector``
 
 Four adjacent interferer tones at a fixed +20 dB on every antenna, at 0, 10
 and 30 dB and N = 64 and 512, were all flagged with no clean tone flagged.

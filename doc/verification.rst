@@ -19,7 +19,10 @@ two files for the testbench: ``script.txt``, the commands that the tone
 source, the APB master and the sink execute in order, and ``expected.txt``,
 the output packets that the sink must receive. Received packets are compared
 beat for beat, and every APB read, poll, latency figure and interrupt check in
-the script is a check of its own.
+the script is a check of its own. The ``PKT`` line of an expected packet can
+name the detector events that the model found in it (``detected``,
+``shared``, ``saturated`` and ``no_tones``, see "Cover points"), and the
+scoreboard counts such an event only when every beat of that packet matched.
 
 .. list-table::
    :header-rows: 1
@@ -133,11 +136,13 @@ The other keys belong to the generator.
    * - ``config``
      - ``n_log``, ``cp_eighth``, ``nrx``, ``nss``, ``nsym``, ``niter``,
        ``precursor``, ``lmin``, ``out_scale``, ``beta``, ``long_ratio``,
-       ``sigma2_floor`` ([mantissa, exponent]), ``idle_limit``, ``cover``,
+       ``gamma``, ``sigma2_floor`` ([mantissa, exponent]), ``idle_limit``,
+       ``cover``,
        ``tone_map`` (``standard``, ``random`` with ``density``, ``none`` or
        16 words), ``training`` (``random`` or 32 words), ``slice``, ``apply``
-     - writes CFG0 to CFG2 and the named registers and tables, then APPLY
-       unless ``apply`` is false. ``slice`` keeps only part of the writes.
+     - writes CFG0 to CFG2 and the named registers and tables (CFG3 only
+       with ``gamma``), then APPLY unless ``apply`` is false. ``slice``
+       keeps only part of the writes.
    * - ``write``, ``read``
      - ``addr`` (number or register name), ``data``, ``strb``, ``err``,
        ``mask``
@@ -147,19 +152,25 @@ The other keys belong to the generator.
    * - ``read_all``
      - none
      - reads every register and table word
+   * - ``sweep``
+     - ``addr``, ``first``, ``last``, ``err``
+     - writes every value from ``first`` to ``last`` and reads each back
    * - ``apply``, ``clear_counters``
      - none
      - writes CTRL
    * - ``packet``
-     - ``kind`` (``channel``, ``noise``, ``railed``), ``channel`` (``taps``,
-       ``offset``, ``extra`` as [delay, amplitude] pairs), ``snr_db``,
-       ``backoff``, ``rms``, ``interferers`` (``tones``, ``level_db``,
-       ``signs``, ``antennas``), ``erase`` (``antenna``, ``symbols``,
-       ``tones`` or ``fraction``), ``rail_antennas``, ``rail_values``,
+     - ``kind`` (``channel``, ``noise``, ``railed``, ``tones``),
+       ``channel`` (``taps``, ``offset``, ``extra`` as [delay, amplitude]
+       pairs, ``equal``), ``snr_db``, ``backoff``, ``rms``, ``interferers``
+       (``tones``, ``level_db``, ``signs``, ``antennas``), ``erase``
+       (``antenna``, ``symbols``, ``tones`` or ``fraction``, ``except``),
+       ``level`` and ``set`` (``antennas``, ``symbols``, ``tones`` or
+       ``every``, ``value``), ``rail_antennas``, ``rail_values``,
        ``abort`` (``cause``, ``at``, ``tail``, ``step``), ``cut``, ``gaps``
        (``after``, ``cycles``, ``exact``), ``during``, ``latency``,
        ``at_release``, ``write_with_sop`` (``addr``, ``data``, ``strb``,
-       ``offset``), ``excise_every_pass``, ``excise_last_pass``, ``label``
+       ``offset``), ``excise_every_pass``, ``excise_last_pass``,
+       ``expect_flagged``, ``expect_no_tones``, ``label``
      - one packet with the active configuration. ``abort`` tampers with beat
        ``at`` (``first``, ``middle``, ``before_last``, ``last`` or a number)
        and keeps the ``rest``, ``none`` or a number of the beats after it.
@@ -177,7 +188,14 @@ The other keys belong to the generator.
        (2 unless given). ``at_release`` sends the start of packet on the
        edge of the oldest output packet's TLAST handshake, and
        ``write_with_sop`` completes a write ``offset`` edges before the
-       start of packet.
+       start of packet. The ``tones`` kind sends fixed samples with no
+       channel or noise: ``level`` ([I, Q]) on every sample, then each
+       ``set`` entry's ``value`` on its tones (or on the tones k with k mod
+       ``every[0]`` in ``every[1]``). ``equal`` gives every link ``taps``
+       equal real taps. ``expect_flagged`` (four counts before the
+       header's saturation) and ``expect_no_tones`` (a string of 0 and 1,
+       link 0 first) make generation fail unless the model flags that many
+       tones on each antenna and ends exactly those links with NO_TONES.
    * - ``random_packets``
      - ``count``, ``n_log``
      - configurations, tone maps and training drawn from the seed, one
@@ -288,11 +306,26 @@ exercise.
    * - Random traffic
      - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``
      - random formats, maps and training, with and without sink stalls
+   * - Jammed-tone detector
+     - ``detect_worked_example``, ``detect_equal_taps``,
+       ``detect_gamma_zero``, ``detect_gamma_shadow``,
+       ``detect_erased_jammed``, ``detect_one_antenna``,
+       ``detect_flags_empty_antenna``, ``detect_wrap_n512``,
+       ``detect_2x2_n128``, ``detect_count_saturated``,
+       ``detect_back_to_back``, ``detect_corners``,
+       ``detect_legacy_cfg2``, ``detect_registers``,
+       ``detect_no_excision``
+     - the detector rule, shared flags, header counts and their
+       saturation, K = 0 from flags, ``GAMMA`` shadowing, ``CFG3`` and
+       ``VERSION``, the ``EXCISION_EN`` = 0 build (see "Jammed-tone
+       detector" below)
    * - Latency
      - ``latency_n64``, ``latency_n512``, ``latency_excision``,
        ``latency_worst_n64``, ``latency_worst_n512``,
-       ``latency_worst_no_excision``
-     - the latency figures of the requirements
+       ``latency_worst_no_excision``, ``latency_worst_detect_n64``,
+       ``latency_worst_detect_n512``
+     - the latency figures of the requirements, with the detector off and
+       on
 
 ``clear_meets_event`` puts a clear on every edge around an event, with
 every bit checked. With a stray beat accepted at edge t, a CLEAR_COUNTERS or
@@ -304,6 +337,93 @@ and ``CNT_TONE_GAP`` at one, and an ABORT clear at t + 2 leaves the bit set.
 With an output TLAST handshake held to edge t, a CLEAR_COUNTERS or DONE
 clear runs from t - 2 to t + 2, so a clear at t leaves ``CNT_PACKETS`` at
 zero and DONE set.
+
+Jammed-tone detector
+~~~~~~~~~~~~~~~~~~~~
+
+The model's detector is checked against the interface specification before
+any case uses it. The self-test works both examples of "Jammed-tone
+detector" through ``fixed.detect`` and the packet model: Nsamp, Psum, Nkept,
+Pkept, the neighbour sums of the tones the text names, the raised and
+flagged tones and the header counts (3 on all four antennas in the first,
+none in the second). It also runs the rule written out again tone by tone in
+plain integers, apart from ``fixed.detect``, on 120 random inputs (N = 64,
+128 and 512, one to four antennas and symbols, random maps and erasures,
+``GAMMA`` from 0 to 255, strong tones on some antennas) and requires the
+same flags and figures from both.
+
+Every detector case compares the output with the model bit for bit, so the
+flags reach the check through K, the interpolated tones and the header
+counts. Most packets also carry ``expect_flagged``, so a case whose
+stimulus stops giving the flags it was written for fails at generation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it drives
+   * - ``detect_worked_example``
+     - the first example of the specification at 4x4 (header count 3 on
+       every antenna, GAMMA at reset), then a Rayleigh packet jammed on
+       antenna 2 alone, with ``CNT_ERASED`` and ``CNT_EXCISED`` at zero
+   * - ``detect_equal_taps``
+     - eight equal taps at N = 64, one stream without noise and at 30 dB,
+       and two streams, no tone flagged; sixteen equal taps, four flagged
+   * - ``detect_gamma_zero``
+     - ``GAMMA`` = 0 on jammed packets at N = 64 and 512 (counts zero,
+       excision as before), and ``BETA`` = 0 with ``GAMMA`` = 12
+   * - ``detect_gamma_shadow``
+     - a ``CFG3`` write without APPLY, APPLY on the start-of-packet edge
+       and one edge after it, a ``CFG3`` write one edge before it, and a
+       write and APPLY during a packet
+   * - ``detect_erased_jammed``
+     - jammed tones erased in one symbol on one antenna (not flagged
+       there), and a jammed tone erased on three of four antennas
+   * - ``detect_one_antenna``
+     - 1x1 with jammers at every N and one to four symbols
+   * - ``detect_flags_empty_antenna``
+     - an antenna whose only known tones are raised by another antenna, so
+       its links end with NO_TONES, with fixed samples and with Rayleigh
+       channels
+   * - ``detect_wrap_n512``
+     - jammers at tones 1, 2, 510 and 511, and at 0, 3, 508 and 511 with
+       every tone used, so that the neighbours wrap at N
+   * - ``detect_2x2_n128``
+     - 2x2 at N = 128 with two symbols and both prefixes, one jammer on
+       antenna 1 alone
+   * - ``detect_count_saturated``
+     - 384, 256 and 255 flagged tones per antenna (header 255) and 102
+   * - ``detect_back_to_back``
+     - a jammed first packet after reset from random flop state, three
+       back-to-back packets jammed on tones 5 to 8, a clean packet after
+       one that flagged tone 63, jammed and clean packets under sink
+       stalls, and ``GAMMA`` changed between packets
+   * - ``detect_corners``
+     - a nearly silent and an all-zero antenna (Pkept = 0), Nkept = 0, one
+       used tone (Nnear = 0), every sample at the rails, ``GAMMA`` 1 and
+       255
+   * - ``detect_legacy_cfg2``
+     - ``CFG2`` written with bits 31:24 at zero and at ones, ``CFG3``
+       never written: the detector stays on
+   * - ``detect_registers``
+     - ``VERSION``, the ``CFG3`` reset value, all 256 ``GAMMA`` values
+       written and read back with no PSLVERR, reserved bits, strobes,
+       APPLY and reset, 0x02C unmapped, on every build
+   * - ``detect_no_excision``
+     - the ``EXCISION_EN`` = 0 build with ``GAMMA`` 12, 1 and 255 on
+       jammed packets: no flag, counts zero, ``CFG3`` read back
+
+``latency_worst_detect_n64`` and ``latency_worst_detect_n512`` run with
+``GAMMA`` at 12. At N = 64 the weak packets carry interferers at 8 and 2 dB,
+which the detector leaves and which make every link excise in both passes,
+and the generator checks both. At N = 512 no level was found that the
+detector leaves and that every link excises in both passes, because the
+excision threshold needs the tone about 8 dB above the link's signal level
+and the detector already flags most such tones there. That case therefore
+measures the scan cost, with the same fixed samples at ``GAMMA`` 12 and 0,
+and the bound at N = 512 is that cost added to ``latency_worst_n512``. Both
+cases also replay the packets of ``latency_worst_n64`` and
+``latency_worst_n512`` with the detector on.
 
 Reads after ``WAITOUT`` start their setup phase at the edge of the last TLAST
 handshake or later, because the scoreboard counts the packet at that edge.
@@ -536,7 +656,10 @@ Cover points
 
 The cover points are ``cover property`` statements in
 ``dv/tb/tce_tb_cover.sv``, bound into ``tce_top`` in the coverage builds
-only. They watch the ports, the bank states and the abort causes.
+only. They watch the ports, the bank states and the abort causes. The
+detector's points are in the scoreboard (``dv/tb/tce_tb_scoreboard.sv``),
+because the events that the ports do not show come from the model's marks
+on the expected packets.
 
 .. list-table::
    :header-rows: 1
@@ -566,6 +689,12 @@ only. They watch the ports, the bank states and the abort causes.
    * - Reset
      - a reset with a bank busy and with a bank draining, a beat and an APB
        access completing at the second edge after reset
+   * - Detector
+     - a header beat 1 with a flag count and with a count of 255, and,
+       marked by the model on a packet whose every beat matched, a packet
+       the detector ran on, a tone flagged on an antenna that did not raise
+       it, a flag count above 255, and an antenna that lost every known
+       tone to flags
 
 Three cases exist for coverage. ``release_start`` sweeps the gap between a
 held packet's release and the next start of packet until they meet on one

@@ -677,18 +677,30 @@ def render_expected(entries):
 
 
 def generate(case):
+    """Script and expected packets, which must agree on every build of the case.
+
+    The detector marks of a packet are those it reaches on every build, since
+    a build without excision runs no detector.
+    """
     builds = case.get("builds", ["default"])
     results = []
+    expected = None
     for build in builds:
         gen = Generator(case, build)
         gen.run(case["steps"])
         if not gen.lines or gen.lines[-1] != "END":
             gen.emit("END")
-        results.append(("\n".join(gen.lines) + "\n", render_expected(gen.expected)))
+        plain = [dict(entry, marks=[]) for entry in gen.expected]
+        results.append(("\n".join(gen.lines) + "\n", render_expected(plain)))
+        if expected is None:
+            expected = gen.expected
+        else:
+            for entry, other in zip(expected, gen.expected):
+                entry["marks"] = [mark for mark in entry["marks"] if mark in other["marks"]]
     for build, result in zip(builds[1:], results[1:]):
         if result != results[0]:
             raise CaseError("build %s expects other results than build %s" % (build, builds[0]))
-    return results[0]
+    return results[0][0], render_expected(expected)
 
 
 def main(argv=None):
