@@ -170,7 +170,7 @@ The other keys belong to the generator.
        (``after``, ``cycles``, ``exact``), ``during``, ``latency``,
        ``at_release``, ``write_with_sop`` (``addr``, ``data``, ``strb``,
        ``offset``), ``excise_every_pass``, ``excise_last_pass``,
-       ``expect_flagged``, ``expect_no_tones``, ``label``
+       ``expect_flagged``, ``expect_no_tones``, ``faded``, ``label``
      - one packet with the active configuration. ``abort`` tampers with beat
        ``at`` (``first``, ``middle``, ``before_last``, ``last`` or a number)
        and keeps the ``rest``, ``none`` or a number of the beats after it.
@@ -179,8 +179,10 @@ The other keys belong to the generator.
        antenna, or those in ``antennas``. It takes a random phase on each
        symbol and antenna, or with ``signs`` one phase per antenna times a
        factor per symbol (one list for all antennas, or one list per
-       antenna). ``excise_every_pass`` makes generation fail unless every
-       link of the packet excises a tone in every iteration after the first.
+       antenna). ``faded`` gives each interferer tone a Rayleigh gain per
+       antenna, fixed over the symbols. ``excise_every_pass`` makes
+       generation fail unless every link of the packet excises a tone in
+       every iteration after the first.
        ``excise_last_pass`` (a string of 0 and 1, link 0 first) relaxes the
        last iteration to exactly the links marked 1. ``rail_antennas`` puts
        every sample of those antennas at the two ``rail_values`` (the rails
@@ -314,7 +316,7 @@ exercise.
        ``detect_2x2_n128``, ``detect_count_saturated``,
        ``detect_back_to_back``, ``detect_corners``,
        ``detect_legacy_cfg2``, ``detect_registers``,
-       ``detect_no_excision``
+       ``detect_no_excision``, ``detect_formats``
      - the detector rule, shared flags, header counts and their
        saturation, K = 0 from flags, ``GAMMA`` shadowing, ``CFG3`` and
        ``VERSION``, the ``EXCISION_EN`` = 0 build (see "Jammed-tone
@@ -398,6 +400,11 @@ stimulus stops giving the flags it was written for fails at generation.
        back-to-back packets jammed on tones 5 to 8, a clean packet after
        one that flagged tone 63, jammed and clean packets under sink
        stalls, and ``GAMMA`` changed between packets
+   * - ``detect_formats``
+     - one to four symbols and streams (Nsym = 3 with the cover inverse),
+       one to four antennas, every N, both prefixes, a random map, strong
+       samples on antennas at or above Nrx, and interferers Rayleigh-faded
+       per antenna (``faded`` in the packet step)
    * - ``detect_corners``
      - a nearly silent and an all-zero antenna (Pkept = 0), Nkept = 0, one
        used tone (Nnear = 0), every sample at the rails, ``GAMMA`` 1 and

@@ -449,7 +449,8 @@ class Generator:
         interferers = [(spec["tones"], spec.get("level_db", 20.0), spec.get("signs"),
                         spec.get("antennas")) for spec in step.get("interferers", [])]
         yi, yq, erase, _ = stim.receive(self.rng, cfg, response, step.get("snr_db", 25.0),
-                                        step.get("backoff", 8.0), interferers, erase)
+                                        step.get("backoff", 8.0), interferers, erase,
+                                        faded=step.get("faded", False))
         low, high = step.get("rail_values", [stim.RAIL_LOW, stim.RAIL_HIGH])
         for antenna in step.get("rail_antennas", []):
             stim.rail_antenna(self.rng, yi, yq, antenna, low, high)
