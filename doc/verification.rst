@@ -199,9 +199,10 @@ The other keys belong to the generator.
        link 0 first) make generation fail unless the model flags that many
        tones on each antenna and ends exactly those links with NO_TONES.
    * - ``random_packets``
-     - ``count``, ``n_log``
+     - ``count``, ``n_log``, ``jammed``
      - configurations, tone maps and training drawn from the seed, one
-       packet each
+       packet each. With ``jammed`` each packet also draws ``GAMMA``,
+       ``BETA``, interferers and erasures.
    * - ``stray``
      - ``count``, ``tlast``, ``write_with`` (``addr``, ``data``, ``strb``,
        ``offset``)
@@ -316,7 +317,7 @@ exercise.
        ``detect_2x2_n128``, ``detect_count_saturated``,
        ``detect_back_to_back``, ``detect_corners``,
        ``detect_legacy_cfg2``, ``detect_registers``,
-       ``detect_no_excision``, ``detect_formats``
+       ``detect_no_excision``, ``detect_formats``, ``detect_random``
      - the detector rule, shared flags, header counts and their
        saturation, K = 0 from flags, ``GAMMA`` shadowing, ``CFG3`` and
        ``VERSION``, the ``EXCISION_EN`` = 0 build (see "Jammed-tone
@@ -405,6 +406,11 @@ stimulus stops giving the flags it was written for fails at generation.
        one to four antennas, every N, both prefixes, a random map, strong
        samples on antennas at or above Nrx, and interferers Rayleigh-faded
        per antenna (``faded`` in the packet step)
+   * - ``detect_random``
+     - 46 back-to-back packets with random formats, ``GAMMA`` and ``BETA``,
+       up to three interferers of one to four tones at 5 to 35 dB on random
+       antennas, sometimes faded, and erasures, under sink stalls
+       (``jammed`` in the ``random_packets`` step)
    * - ``detect_corners``
      - a nearly silent and an all-zero antenna (Pkept = 0), Nkept = 0, one
        used tone (Nnear = 0), every sample at the rails, ``GAMMA`` 1 and

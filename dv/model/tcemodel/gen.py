@@ -595,11 +595,36 @@ class Generator:
                        training="random", lmin=int(self.rng.integers(1, 5)),
                        precursor=int(self.rng.integers(0, 4)),
                        out_scale=int(self.rng.integers(-1, 3)))
+            if step.get("jammed"):
+                cfg["gamma"] = int(self.rng.choice([0, 1, 3, 12, 12, 12, 40, 255]))
+                cfg["beta"] = int(self.rng.choice([0, 0x600, 0x600, 0x1800]))
             self.op_config(cfg)
             packet = dict(op="packet", channel=dict(taps=int(self.rng.choice([5, 8, 12]))),
                           snr_db=float(self.rng.uniform(5, 30)), label="random %d" % index)
+            if step.get("jammed"):
+                self._jam(packet, 64 << n_log, nsym)
             self.op_packet(packet)
             self.collect()
+
+    def _jam(self, packet, size, nsym):
+        """Interferers on random tones and antennas, and some erasures."""
+        interferers = []
+        for _ in range(int(self.rng.integers(0, 4))):
+            count = int(self.rng.integers(1, 5))
+            start = int(self.rng.integers(0, size))
+            tones = [(start + k) % size for k in range(count)] if self.rng.random() < 0.5 \
+                else [int(k) for k in self.rng.integers(0, size, count)]
+            antennas = [a for a in range(4) if self.rng.random() < 0.7] or [0]
+            interferers.append(dict(tones=tones, level_db=float(self.rng.uniform(5, 35)),
+                                    antennas=antennas))
+        packet["interferers"] = interferers
+        packet["faded"] = bool(self.rng.random() < 0.3)
+        erase = []
+        for antenna in range(4):
+            if self.rng.random() < 0.25:
+                erase.append(dict(antenna=antenna, fraction=float(self.rng.uniform(0.01, 0.2)),
+                                  symbols=[int(self.rng.integers(0, nsym))]))
+        packet["erase"] = erase
 
     def _cover3(self, nss):
         # rows ++-, +-+ and -++ are independent
