@@ -317,7 +317,8 @@ exercise.
        ``detect_2x2_n128``, ``detect_count_saturated``,
        ``detect_back_to_back``, ``detect_corners``,
        ``detect_legacy_cfg2``, ``detect_registers``,
-       ``detect_no_excision``, ``detect_formats``, ``detect_random``
+       ``detect_no_excision``, ``detect_formats``, ``detect_random``,
+       ``detect_reset_during_scan``
      - the detector rule, shared flags, header counts and their
        saturation, K = 0 from flags, ``GAMMA`` shadowing, ``CFG3`` and
        ``VERSION``, the ``EXCISION_EN`` = 0 build (see "Jammed-tone
@@ -411,6 +412,10 @@ stimulus stops giving the flags it was written for fails at generation.
        up to three interferers of one to four tones at 5 to 35 dB on random
        antennas, sometimes faded, and erasures, under sink stalls
        (``jammed`` in the ``random_packets`` step)
+   * - ``detect_reset_during_scan``
+     - a reset 2 to 80 cycles after a jammed packet's TLAST at N = 64 and
+       200 cycles after it at N = 512, while the detector scans, then a
+       jammed and a clean packet
    * - ``detect_corners``
      - a nearly silent and an all-zero antenna (Pkept = 0), Nkept = 0, one
        used tone (Nnear = 0), every sample at the rails, ``GAMMA`` 1 and
