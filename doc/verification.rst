@@ -419,7 +419,10 @@ stimulus stops giving the flags it was written for fails at generation.
    * - ``detect_corners``
      - a nearly silent and an all-zero antenna (Pkept = 0), Nkept = 0, one
        used tone (Nnear = 0), every sample at the rails, ``GAMMA`` 1 and
-       255
+       255, and with one symbol the exact limits: a tone on the censoring
+       limit and one above it (which decides a jammer's flag at ``GAMMA``
+       172), a tone equal to the censored mean and one above it, neighbour
+       sums equal to the tone, every tone equal
    * - ``detect_legacy_cfg2``
      - ``CFG2`` written with bits 31:24 at zero and at ones, ``CFG3``
        never written: the detector stays on
