@@ -318,6 +318,7 @@ exercise.
        ``detect_back_to_back``, ``detect_corners``,
        ``detect_legacy_cfg2``, ``detect_registers``,
        ``detect_no_excision``, ``detect_formats``, ``detect_random``,
+       ``detect_random_builds``, ``detect_random_no_excision``,
        ``detect_reset_during_scan``
      - the detector rule, shared flags, header counts and their
        saturation, K = 0 from flags, ``GAMMA`` shadowing, ``CFG3`` and
@@ -412,6 +413,10 @@ stimulus stops giving the flags it was written for fails at generation.
        up to three interferers of one to four tones at 5 to 35 dB on random
        antennas, sometimes faded, and erasures, under sink stalls
        (``jammed`` in the ``random_packets`` step)
+   * - ``detect_random_builds``, ``detect_random_no_excision``
+     - 20 random jammed packets each on the ``NUM_BANKS`` = 1 build, under
+       sink stalls, and on the ``EXCISION_EN`` = 0 build, which flags and
+       excises nothing
    * - ``detect_reset_during_scan``
      - a reset 2 to 80 cycles after a jammed packet's TLAST at N = 64 and
        200 cycles after it at N = 512, while the detector scans, then a
