@@ -442,14 +442,49 @@ stimulus stops giving the flags it was written for fails at generation.
 ``latency_worst_detect_n64`` and ``latency_worst_detect_n512`` run with
 ``GAMMA`` at 12. At N = 64 the weak packets carry interferers at 8 and 2 dB,
 which the detector leaves and which make every link excise in both passes,
-and the generator checks both. At N = 512 no level was found that the
-detector leaves and that every link excises in both passes, because the
-excision threshold needs the tone about 8 dB above the link's signal level
-and the detector already flags most such tones there. That case therefore
-measures the scan cost, with the same fixed samples at ``GAMMA`` 12 and 0,
-and the bound at N = 512 is that cost added to ``latency_worst_n512``. Both
-cases also replay the packets of ``latency_worst_n64`` and
-``latency_worst_n512`` with the detector on.
+and the generator checks both. At N = 512 a short search of levels on the
+model found no interferer that the detector leaves and that every link
+excises in both passes. An excision pass needs a residual above ``BETA``
+(6.0) times the link's signal level, and at that size the detector already
+flags most tones that strong. The weak packets there (8 and 5 dB) are
+flagged nowhere and excised on some links. Both cases also replay the jam
+and mixed packets of ``latency_worst_n64`` and ``latency_worst_n512``, whose
+30 dB tones the detector now flags, a noise-only packet, and the same fixed
+samples at ``GAMMA`` 12 and 0, which flag and excise nothing, so their
+difference is the cost of the scans.
+
+.. list-table:: Latency with the detector, ``make test``
+   :header-rows: 1
+
+   * - Packet
+     - N = 64 (limit 1,280)
+     - N = 512 (limit 9,000)
+   * - Scan cost, fixed samples at ``GAMMA`` 12 less ``GAMMA`` 0
+     - 1,129 - 1,043 = 86
+     - 7,343 - 6,809 = 534
+   * - Weak interferers
+     - 1,196 (every link excises in both passes)
+     - 7,365 to 7,459
+   * - Jam packets of the worst case without the detector
+     - 1,180
+     - 7,422 and 7,494
+   * - Mixed packets of the same
+     - 1,169
+     - 7,411
+   * - Noise only
+     - 1,145 and 1,129
+     - 7,279 and 7,412
+   * - Largest
+     - 1,196, 84 cycles of margin
+     - 7,494, 1,506 cycles of margin
+
+Adding the scan cost to the worst case without the detector (1,149 and 6,949
+cycles) gives 1,235 and 7,483, but that sum is not a bound. At N =
+512 the jam packet at CP = N/8 takes 7,494 cycles, 11 more, because the
+flags change which tones the excision passes find, and the worst patterns
+without the detector came from a random search, not from a proof. Both
+figures are the largest found and stay well within their limits, with the
+least room (84 cycles) at N = 64.
 
 Reads after ``WAITOUT`` start their setup phase at the edge of the last TLAST
 handshake or later, because the scoreboard counts the packet at that edge.
