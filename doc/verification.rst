@@ -19,7 +19,10 @@ two files for the testbench: ``script.txt``, the commands that the tone
 source, the APB master and the sink execute in order, and ``expected.txt``,
 the output packets that the sink must receive. Received packets are compared
 beat for beat, and every APB read, poll, latency figure and interrupt check in
-the script is a check of its own.
+the script is a check of its own. The ``PKT`` line of an expected packet can
+name the detector events that the model found in it (``detected``,
+``shared``, ``saturated`` and ``no_tones``, see "Cover points"), and the
+scoreboard counts such an event only when every beat of that packet matched.
 
 .. list-table::
    :header-rows: 1
@@ -153,11 +156,13 @@ The other keys belong to the generator.
    * - ``config``
      - ``n_log``, ``cp_eighth``, ``nrx``, ``nss``, ``nsym``, ``niter``,
        ``precursor``, ``lmin``, ``out_scale``, ``beta``, ``long_ratio``,
-       ``sigma2_floor`` ([mantissa, exponent]), ``idle_limit``, ``cover``,
+       ``gamma``, ``sigma2_floor`` ([mantissa, exponent]), ``idle_limit``,
+       ``cover``,
        ``tone_map`` (``standard``, ``random`` with ``density``, ``none`` or
        16 words), ``training`` (``random`` or 32 words), ``slice``, ``apply``
-     - writes CFG0 to CFG2 and the named registers and tables, then APPLY
-       unless ``apply`` is false. ``slice`` keeps only part of the writes.
+     - writes CFG0 to CFG2 and the named registers and tables (CFG3 only
+       with ``gamma``), then APPLY unless ``apply`` is false. ``slice``
+       keeps only part of the writes.
    * - ``write``, ``read``
      - ``addr`` (number or register name), ``data``, ``strb``, ``err``,
        ``mask``
@@ -167,20 +172,26 @@ The other keys belong to the generator.
    * - ``read_all``
      - none
      - reads every register and table word
+   * - ``sweep``
+     - ``addr``, ``first``, ``last``, ``err``
+     - writes every value from ``first`` to ``last`` and reads each back
    * - ``apply``, ``clear_counters``
      - none
      - writes CTRL
    * - ``packet``
-     - ``kind`` (``channel``, ``noise``, ``railed``), ``channel`` (``taps``,
-       ``offset``, ``extra`` as [delay, amplitude] pairs), ``snr_db``,
-       ``backoff``, ``rms``, ``interferers`` (``tones``, ``level_db``,
-       ``signs``, ``antennas``), ``erase`` (``antenna``, ``symbols``,
-       ``tones`` or ``fraction``), ``rail_antennas``, ``rail_values``,
+     - ``kind`` (``channel``, ``noise``, ``railed``, ``tones``),
+       ``channel`` (``taps``, ``offset``, ``extra`` as [delay, amplitude]
+       pairs, ``equal``), ``snr_db``, ``backoff``, ``rms``, ``interferers``
+       (``tones``, ``level_db``, ``signs``, ``antennas``), ``erase``
+       (``antenna``, ``symbols``, ``tones`` or ``fraction``, ``except``),
+       ``level`` and ``set`` (``antennas``, ``symbols``, ``tones`` or
+       ``every``, ``value``), ``rail_antennas``, ``rail_values``,
        ``abort`` (``cause``, ``at``, ``tail``, ``step``), ``cut``, ``gaps``
        (``after``, ``cycles``, ``exact``), ``during``, ``latency``,
        ``at_release``, ``write_with_sop`` (``addr``, ``data``, ``strb``,
        ``offset``), ``read_with_sop`` (``addr``, ``offset``, ``mask``),
-       ``excise_every_pass``, ``excise_last_pass``, ``label``
+       ``excise_every_pass``, ``excise_last_pass``, ``expect_flagged``,
+       ``expect_no_tones``, ``faded``, ``label``
      - one packet with the active configuration. ``abort`` tampers with beat
        ``at`` (``first``, ``middle``, ``before_last``, ``last`` or a number)
        and keeps the ``rest``, ``none`` or a number of the beats after it.
@@ -189,8 +200,10 @@ The other keys belong to the generator.
        antenna, or those in ``antennas``. It takes a random phase on each
        symbol and antenna, or with ``signs`` one phase per antenna times a
        factor per symbol (one list for all antennas, or one list per
-       antenna). ``excise_every_pass`` makes generation fail unless every
-       link of the packet excises a tone in every iteration after the first.
+       antenna). ``faded`` gives each interferer tone a Rayleigh gain per
+       antenna, fixed over the symbols. ``excise_every_pass`` makes
+       generation fail unless every link of the packet excises a tone in
+       every iteration after the first.
        ``excise_last_pass`` (a string of 0 and 1, link 0 first) relaxes the
        last iteration to exactly the links marked 1. ``rail_antennas`` puts
        every sample of those antennas at the two ``rail_values`` (the rails
@@ -201,10 +214,19 @@ The other keys belong to the generator.
        start of packet. ``read_with_sop`` begins a read's setup phase
        ``offset`` edges before the start of packet. ``STATUS`` may be read
        only in the fields of FREE and INGEST banks.
+       The ``tones`` kind sends fixed samples with no
+       channel or noise: ``level`` ([I, Q]) on every sample, then each
+       ``set`` entry's ``value`` on its tones (or on the tones k with k mod
+       ``every[0]`` in ``every[1]``). ``equal`` gives every link ``taps``
+       equal real taps. ``expect_flagged`` (four counts before the
+       header's saturation) and ``expect_no_tones`` (a string of 0 and 1,
+       link 0 first) make generation fail unless the model flags that many
+       tones on each antenna and ends exactly those links with NO_TONES.
    * - ``random_packets``
-     - ``count``, ``n_log``
+     - ``count``, ``n_log``, ``jammed``
      - configurations, tone maps and training drawn from the seed, one
-       packet each
+       packet each. With ``jammed`` each packet also draws ``GAMMA``,
+       ``BETA``, interferers and erasures.
    * - ``stray``
      - ``count``, ``tlast``, ``write_with`` (``addr``, ``data``, ``strb``,
        ``offset``)
@@ -338,11 +360,28 @@ exercise.
    * - Random traffic
      - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``
      - random formats, maps and training, with and without sink stalls
+   * - Jammed-tone detector
+     - ``detect_worked_example``, ``detect_equal_taps``,
+       ``detect_gamma_zero``, ``detect_gamma_shadow``,
+       ``detect_erased_jammed``, ``detect_one_antenna``,
+       ``detect_flags_empty_antenna``, ``detect_wrap_n512``,
+       ``detect_2x2_n128``, ``detect_count_saturated``,
+       ``detect_back_to_back``, ``detect_corners``,
+       ``detect_legacy_cfg2``, ``detect_registers``,
+       ``detect_no_excision``, ``detect_formats``, ``detect_random``,
+       ``detect_random_builds``, ``detect_random_no_excision``,
+       ``detect_reset_during_scan``
+     - the detector rule, shared flags, header counts and their
+       saturation, K = 0 from flags, ``GAMMA`` shadowing, ``CFG3`` and
+       ``VERSION``, the ``EXCISION_EN`` = 0 build (see "Jammed-tone
+       detector" below)
    * - Latency
      - ``latency_n64``, ``latency_n512``, ``latency_excision``,
        ``latency_worst_n64``, ``latency_worst_n512``,
-       ``latency_worst_no_excision``
-     - the latency figures of the requirements
+       ``latency_worst_no_excision``, ``latency_worst_detect_n64``,
+       ``latency_worst_detect_n512``
+     - the latency figures of the requirements, with the detector off and
+       on
 
 ``clear_meets_event`` puts a clear on every edge around an event, with
 every bit checked. With a stray beat accepted at edge t, a CLEAR_COUNTERS or
@@ -378,9 +417,149 @@ traces a bank with nothing ahead of it, with the sink ready and stopped, at
 1x1 and 2x2. None of the four counts processing cycles, so they hold for
 any processing time.
 
-The interface specification gives no edge at which the bank of an aborted
-packet reads FREE in ``STATUS``, so no case reads ``STATUS`` on the edges
-right after an abort.
+
+Jammed-tone detector
+~~~~~~~~~~~~~~~~~~~~
+
+The model's detector is checked against the interface specification before
+any case uses it. The self-test works both examples of "Jammed-tone
+detector" through ``fixed.detect`` and the packet model: Nsamp, Psum, Nkept,
+Pkept, the neighbour sums of the tones the text names, the raised and
+flagged tones and the header counts (3 on all four antennas in the first,
+none in the second). It also runs the rule written out again tone by tone in
+plain integers, apart from ``fixed.detect``, on 120 random inputs (N = 64,
+128 and 512, one to four antennas and symbols, random maps and erasures,
+``GAMMA`` from 0 to 255, strong tones on some antennas) and requires the
+same flags and figures from both.
+
+Every detector case compares the output with the model bit for bit, so the
+flags reach the check through K, the interpolated tones and the header
+counts. Most packets also carry ``expect_flagged``, so a case whose
+stimulus stops giving the flags it was written for fails at generation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it drives
+   * - ``detect_worked_example``
+     - the first example of the specification at 4x4 (header count 3 on
+       every antenna, GAMMA at reset), then a Rayleigh packet jammed on
+       antenna 2 alone, with ``CNT_ERASED`` and ``CNT_EXCISED`` at zero
+   * - ``detect_equal_taps``
+     - eight equal taps at N = 64, one stream without noise and at 30 dB,
+       and two streams, no tone flagged; sixteen equal taps, four flagged
+   * - ``detect_gamma_zero``
+     - ``GAMMA`` = 0 on jammed packets at N = 64 and 512 (counts zero,
+       excision as before), and ``BETA`` = 0 with ``GAMMA`` = 12
+   * - ``detect_gamma_shadow``
+     - a ``CFG3`` write without APPLY, APPLY on the start-of-packet edge
+       and one edge after it, a ``CFG3`` write one edge before it, and a
+       write and APPLY during a packet
+   * - ``detect_erased_jammed``
+     - jammed tones erased in one symbol on one antenna (not flagged
+       there), and a jammed tone erased on three of four antennas
+   * - ``detect_one_antenna``
+     - 1x1 with jammers at every N and one to four symbols
+   * - ``detect_flags_empty_antenna``
+     - an antenna whose only known tones are raised by another antenna, so
+       its links end with NO_TONES, with fixed samples and with Rayleigh
+       channels
+   * - ``detect_wrap_n512``
+     - jammers at tones 1, 2, 510 and 511, and at 0, 3, 508 and 511 with
+       every tone used, so that the neighbours wrap at N
+   * - ``detect_2x2_n128``
+     - 2x2 at N = 128 with two symbols and both prefixes, one jammer on
+       antenna 1 alone
+   * - ``detect_count_saturated``
+     - 384, 256 and 255 flagged tones per antenna (header 255) and 102
+   * - ``detect_back_to_back``
+     - a jammed first packet after reset from random flop state, three
+       back-to-back packets jammed on tones 5 to 8, a clean packet after
+       one that flagged tone 63, jammed and clean packets under sink
+       stalls, and ``GAMMA`` changed between packets
+   * - ``detect_formats``
+     - one to four symbols and streams (Nsym = 3 with the cover inverse),
+       one to four antennas, every N, both prefixes, a random map, strong
+       samples on antennas at or above Nrx, and interferers Rayleigh-faded
+       per antenna (``faded`` in the packet step)
+   * - ``detect_random``
+     - 46 back-to-back packets with random formats, ``GAMMA`` and ``BETA``,
+       up to three interferers of one to four tones at 5 to 35 dB on random
+       antennas, sometimes faded, and erasures, under sink stalls
+       (``jammed`` in the ``random_packets`` step)
+   * - ``detect_random_builds``, ``detect_random_no_excision``
+     - 20 random jammed packets each on the ``NUM_BANKS`` = 1 build, under
+       sink stalls, and on the ``EXCISION_EN`` = 0 build, which flags and
+       excises nothing
+   * - ``detect_reset_during_scan``
+     - a reset 2 to 80 cycles after a jammed packet's TLAST at N = 64 and
+       200 cycles after it at N = 512, while the detector scans, then a
+       jammed and a clean packet
+   * - ``detect_corners``
+     - a nearly silent and an all-zero antenna (Pkept = 0), Nkept = 0, one
+       used tone (Nnear = 0), every sample at the rails, ``GAMMA`` 1 and
+       255, and with one symbol the exact limits: a tone on the censoring
+       limit and one above it (which decides a jammer's flag at ``GAMMA``
+       172), a tone equal to the censored mean and one above it, neighbour
+       sums equal to the tone, every tone equal
+   * - ``detect_legacy_cfg2``
+     - ``CFG2`` written with bits 31:24 at zero and at ones, ``CFG3``
+       never written: the detector stays on
+   * - ``detect_registers``
+     - ``VERSION``, the ``CFG3`` reset value, all 256 ``GAMMA`` values
+       written and read back with no PSLVERR, reserved bits, strobes,
+       APPLY and reset, 0x02C unmapped, on every build
+   * - ``detect_no_excision``
+     - the ``EXCISION_EN`` = 0 build with ``GAMMA`` 12, 1 and 255 on
+       jammed packets: no flag, counts zero, ``CFG3`` read back
+
+``latency_worst_detect_n64`` and ``latency_worst_detect_n512`` run with
+``GAMMA`` at 12. At N = 64 the weak packets carry interferers at 8 and 2 dB,
+which the detector leaves and which make every link excise in both passes,
+and the generator checks both. At N = 512 a short search of levels on the
+model found no interferer that the detector leaves and that every link
+excises in both passes. An excision pass needs a residual above ``BETA``
+(6.0) times the link's signal level, and at that size the detector already
+flags most tones that strong. The weak packets there (8 and 5 dB) are
+flagged nowhere and excised on some links. Both cases also replay the jam
+and mixed packets of ``latency_worst_n64`` and ``latency_worst_n512``, whose
+30 dB tones the detector now flags, a noise-only packet, and the same fixed
+samples at ``GAMMA`` 12 and 0, which flag and excise nothing, so their
+difference is the cost of the scans.
+
+.. list-table:: Latency with the detector, ``make test``
+   :header-rows: 1
+
+   * - Packet
+     - N = 64 (limit 1,280)
+     - N = 512 (limit 9,000)
+   * - Scan cost, fixed samples at ``GAMMA`` 12 less ``GAMMA`` 0
+     - 1,129 - 1,043 = 86
+     - 7,343 - 6,809 = 534
+   * - Weak interferers
+     - 1,196 (every link excises in both passes)
+     - 7,365 to 7,459
+   * - Jam packets of the worst case without the detector
+     - 1,180
+     - 7,422 and 7,494
+   * - Mixed packets of the same
+     - 1,169
+     - 7,411
+   * - Noise only
+     - 1,145 and 1,129
+     - 7,279 and 7,412
+   * - Largest
+     - 1,196, 84 cycles of margin
+     - 7,494, 1,506 cycles of margin
+
+Adding the scan cost to the worst case without the detector (1,149 and 6,949
+cycles) gives 1,235 and 7,483, but that sum is not a bound. At N =
+512 the jam packet at CP = N/8 takes 7,494 cycles, 11 more, because the
+flags change which tones the excision passes find, and the worst patterns
+without the detector came from a random search, not from a proof. Both
+figures are the largest found and stay well within their limits, with the
+least room (84 cycles) at N = 64.
 
 Reads after ``WAITOUT`` start their setup phase at the edge of the last TLAST
 handshake or later, because the scoreboard counts the packet at that edge.
@@ -613,7 +792,10 @@ Cover points
 
 The cover points are ``cover property`` statements in
 ``dv/tb/tce_tb_cover.sv``, bound into ``tce_top`` in the coverage builds
-only. They watch the ports, the bank states and the abort causes.
+only. They watch the ports, the bank states and the abort causes. The
+detector's points are in the scoreboard (``dv/tb/tce_tb_scoreboard.sv``),
+because the events that the ports do not show come from the model's marks
+on the expected packets.
 
 .. list-table::
    :header-rows: 1
@@ -643,6 +825,12 @@ only. They watch the ports, the bank states and the abort causes.
    * - Reset
      - a reset with a bank busy and with a bank draining, a beat and an APB
        access completing at the second edge after reset
+   * - Detector
+     - a header beat 1 with a flag count and with a count of 255, and,
+       marked by the model on a packet whose every beat matched, a packet
+       the detector ran on, a tone flagged on an antenna that did not raise
+       it, a flag count above 255, and an antenna that lost every known
+       tone to flags
 
 Three cases exist for coverage. ``release_start`` sweeps the gap between a
 held packet's release and the next start of packet until they meet on one

@@ -7,6 +7,7 @@ import sys
 
 import numpy as np
 
+from . import fixed
 from . import packet as block_model
 from . import stim
 
@@ -417,7 +418,8 @@ class Generator:
         """Moves newly finished packets into the expected list."""
         while len(self.pending) < len(self.block.outbox):
             packet = self.block.outbox[len(self.pending)]
-            entry = dict(required=True, beats=packet.beats, seq=packet.seq)
+            entry = dict(required=True, beats=packet.beats, seq=packet.seq,
+                         marks=detector_marks(packet, self.block.excision_en))
             self.expected.append(entry)
             self.pending.append(entry)
 
@@ -491,6 +493,13 @@ class Generator:
             self.apb_read(addr)
         if self.block.status_known() is not None:
             self.apb_read(0x00C)
+
+    def op_sweep(self, step):
+        """Writes every value from `first` to `last` to one register, each read back."""
+        addr = number(step["addr"])
+        for value in range(number(step["first"]), number(step["last"]) + 1):
+            self.apb_write(addr, value, 0xF, step.get("err"))
+            self.apb_read(addr)
 
     def op_apply(self, step):
         self.apb_write(0x008, 1)
@@ -621,9 +630,11 @@ class Generator:
             return stim.railed(self.rng, cfg)
         if kind == "noise":
             return stim.noise_only(self.rng, cfg, step.get("rms", 64.0))
+        if kind == "tones":
+            return tone_samples(step, cfg)
         chan = step.get("channel", {})
         response = stim.channel_taps(self.rng, cfg.nrx, cfg.nss, chan.get("taps", 5), cfg.size,
-                                     chan.get("offset", 0), chan.get("extra"))
+                                     chan.get("offset", 0), chan.get("extra"), chan.get("equal", False))
         erase = np.zeros((cfg.nsym, 4, cfg.size), dtype=bool)
         for spec in step.get("erase", []):
             symbols = spec.get("symbols", list(range(cfg.nsym)))
@@ -631,12 +642,14 @@ class Generator:
                 tones = np.flatnonzero(self.rng.random(cfg.size) < spec["fraction"])
             else:
                 tones = spec.get("tones", list(range(cfg.size)))
+            tones = [k for k in tones if k not in spec.get("except", [])]
             for n in symbols:
                 erase[n, spec["antenna"], tones] = True
         interferers = [(spec["tones"], spec.get("level_db", 20.0), spec.get("signs"),
                         spec.get("antennas")) for spec in step.get("interferers", [])]
         yi, yq, erase, _ = stim.receive(self.rng, cfg, response, step.get("snr_db", 25.0),
-                                        step.get("backoff", 8.0), interferers, erase)
+                                        step.get("backoff", 8.0), interferers, erase,
+                                        faded=step.get("faded", False))
         low, high = step.get("rail_values", [stim.RAIL_LOW, stim.RAIL_HIGH])
         for antenna in step.get("rail_antennas", []):
             stim.rail_antenna(self.rng, yi, yq, antenna, low, high)
@@ -725,6 +738,8 @@ class Generator:
         if step.get("excise_every_pass") or "excise_last_pass" in step:
             self.check_excisions(label or (latency or {}).get("label", ""),
                                  step.get("excise_last_pass"))
+        if "expect_flagged" in step or "expect_no_tones" in step:
+            self.check_detector(label or (latency or {}).get("label", ""), step)
 
     def check_excisions(self, label, last_pass=None):
         """Fails the case unless the last packet excised as the step says.
@@ -750,6 +765,28 @@ class Generator:
             raise CaseError("packet %s: the excisions per link and pass are %s" % (label, counts))
         self.comment("packet %s excises per link and pass: %s" % (label, counts))
 
+    def check_detector(self, label, step):
+        """Fails the case unless the last packet's flags and empty links are as the step says.
+
+        `expect_flagged` lists the flagged tones of antennas 0 to 3 before
+        the header's saturation, and `expect_no_tones` (one 0 or 1 per link,
+        link 0 first) the links that end with NO_TONES.
+        """
+        if not self.block.outbox or self.block.outbox[-1].result is None:
+            raise CaseError("packet %s: no estimate to check for flags" % label)
+        packet = self.block.outbox[-1]
+        result = packet.result
+        links = packet.cfg.nrx * packet.cfg.nss
+        no_tones = "".join("1" if link["flags"] & fixed.FLAG_NO_TONES else "0"
+                           for link in result["links"][:links])
+        wanted = step.get("expect_flagged")
+        if wanted is not None and list(wanted) != list(result["flagged"]):
+            raise CaseError("packet %s: the model flags %s tones per antenna" % (label, result["flagged"]))
+        if "expect_no_tones" in step and step["expect_no_tones"] != no_tones:
+            raise CaseError("packet %s: the links with NO_TONES are %s" % (label, no_tones))
+        self.comment("packet %s flags per antenna %s, NO_TONES per link %s, marks %s" % (
+            label, result["flagged"], no_tones, " ".join(detector_marks(packet, self.block.excision_en))))
+
     def op_random_packets(self, step):
         """Back-to-back packets with random configurations and tone maps."""
         for index in range(step["count"]):
@@ -764,11 +801,36 @@ class Generator:
                        training="random", lmin=int(self.rng.integers(1, 5)),
                        precursor=int(self.rng.integers(0, 4)),
                        out_scale=int(self.rng.integers(-1, 3)))
+            if step.get("jammed"):
+                cfg["gamma"] = int(self.rng.choice([0, 1, 3, 12, 12, 12, 40, 255]))
+                cfg["beta"] = int(self.rng.choice([0, 0x600, 0x600, 0x1800]))
             self.op_config(cfg)
             packet = dict(op="packet", channel=dict(taps=int(self.rng.choice([5, 8, 12]))),
                           snr_db=float(self.rng.uniform(5, 30)), label="random %d" % index)
+            if step.get("jammed"):
+                self._jam(packet, 64 << n_log, nsym)
             self.op_packet(packet)
             self.collect()
+
+    def _jam(self, packet, size, nsym):
+        """Interferers on random tones and antennas, and some erasures."""
+        interferers = []
+        for _ in range(int(self.rng.integers(0, 4))):
+            count = int(self.rng.integers(1, 5))
+            start = int(self.rng.integers(0, size))
+            tones = [(start + k) % size for k in range(count)] if self.rng.random() < 0.5 \
+                else [int(k) for k in self.rng.integers(0, size, count)]
+            antennas = [a for a in range(4) if self.rng.random() < 0.7] or [0]
+            interferers.append(dict(tones=tones, level_db=float(self.rng.uniform(5, 35)),
+                                    antennas=antennas))
+        packet["interferers"] = interferers
+        packet["faded"] = bool(self.rng.random() < 0.3)
+        erase = []
+        for antenna in range(4):
+            if self.rng.random() < 0.25:
+                erase.append(dict(antenna=antenna, fraction=float(self.rng.uniform(0.01, 0.2)),
+                                  symbols=[int(self.rng.integers(0, nsym))]))
+        packet["erase"] = erase
 
     def _cover3(self, nss):
         # rows ++-, +-+ and -++ are independent
@@ -779,10 +841,67 @@ class Generator:
         self.emit("END")
 
 
+def tone_samples(step, cfg):
+    """Fixed samples: `level` on every tone, antenna and symbol, then each `set` entry.
+
+    An entry puts `value` on its `tones` (or on the tones k with k mod
+    every[0] in every[1]) of its `antennas` and `symbols` (all unless given).
+    """
+    shape = (cfg.nsym, 4, cfg.size)
+    level = step.get("level", [100, 0])
+    yi = np.full(shape, int(level[0]), dtype=np.int64)
+    yq = np.full(shape, int(level[1]), dtype=np.int64)
+    for entry in step.get("set", []):
+        if "every" in entry:
+            period, residues = entry["every"]
+            tones = [k for k in range(cfg.size) if k % period in residues]
+        else:
+            tones = [k for k in entry["tones"] if k < cfg.size]
+        antennas = entry.get("antennas", range(4))
+        symbols = [n for n in entry.get("symbols", range(cfg.nsym)) if n < cfg.nsym]
+        for n in symbols:
+            for a in antennas:
+                yi[n, a, tones] = int(entry["value"][0])
+                yq[n, a, tones] = int(entry["value"][1])
+    erase = np.zeros(shape, dtype=bool)
+    for spec in step.get("erase", []):
+        tones = spec.get("tones", list(range(cfg.size)))
+        keep = spec.get("except", [])
+        tones = [k for k in tones if k not in keep]
+        for n in spec.get("symbols", list(range(cfg.nsym))):
+            erase[n, spec["antenna"], tones] = True
+    return yi, yq, erase
+
+
+def detector_marks(packet, excision_en):
+    """Names of the detector's cover points that a packet reaches, by the model.
+
+    detected: the detector ran. shared: an antenna has a flag it did not
+    raise. saturated: a flag count above 255. no_tones: an antenna with
+    known tones after ingest lost them all to flags.
+    """
+    cfg = packet.cfg
+    if not excision_en or cfg.gamma == 0:
+        return []
+    marks = ["detected"]
+    rx = slice(0, cfg.nrx)
+    flags, figures = fixed.detect(packet.yi[:, rx], packet.yq[:, rx], packet.erase[:, rx],
+                                  cfg.used(), cfg.nsym, cfg.gamma)
+    if any((flags[r] & ~figures[r]["own"]).any() for r in range(cfg.nrx)):
+        marks.append("shared")
+    if any(count > 255 for count in packet.result["flagged"]):
+        marks.append("saturated")
+    known = cfg.used()[None, :] & ~packet.erase[:, rx].any(axis=0)
+    if any(known[r].any() and not (known[r] & ~flags[r]).any() for r in range(cfg.nrx)):
+        marks.append("no_tones")
+    return marks
+
+
 def render_expected(entries):
     out = []
     for entry in entries:
-        out.append("PKT %s" % ("REQUIRED" if entry["required"] else "OPTIONAL"))
+        out.append(" ".join(["PKT", "REQUIRED" if entry["required"] else "OPTIONAL"]
+                            + entry.get("marks", [])))
         for tuser, tlast, tdata in entry["beats"]:
             out.append("%04x %d %032x" % (tuser, tlast, tdata))
         out.append("ENDPKT")
@@ -790,18 +909,30 @@ def render_expected(entries):
 
 
 def generate(case):
+    """Script and expected packets, which must agree on every build of the case.
+
+    The detector marks of a packet are those it reaches on every build, since
+    a build without excision runs no detector.
+    """
     builds = case.get("builds", ["default"])
     results = []
+    expected = None
     for build in builds:
         gen = Generator(case, build)
         gen.run(case["steps"])
         if not gen.lines or gen.lines[-1] != "END":
             gen.emit("END")
-        results.append(("\n".join(gen.lines) + "\n", render_expected(gen.expected)))
+        plain = [dict(entry, marks=[]) for entry in gen.expected]
+        results.append(("\n".join(gen.lines) + "\n", render_expected(plain)))
+        if expected is None:
+            expected = gen.expected
+        else:
+            for entry, other in zip(expected, gen.expected):
+                entry["marks"] = [mark for mark in entry["marks"] if mark in other["marks"]]
     for build, result in zip(builds[1:], results[1:]):
         if result != results[0]:
             raise CaseError("build %s expects other results than build %s" % (build, builds[0]))
-    return results[0]
+    return results[0][0], render_expected(expected)
 
 
 def main(argv=None):
