@@ -261,15 +261,16 @@ Sequencer reading
      - ``latency_worst_n64``, ``latency_worst_n512``,
        ``latency_worst_no_excision``, ``latency_excision``
 
-Detection before the first iteration (proposed)
------------------------------------------------
+Detection before the first iteration
+------------------------------------
 
 The received-power test of M1 was written up as a change to the interface
 specification, with its hardware plan, and reviewed before any RTL by working
 cases through the proposal with only the requirements and the interface
-specification at hand. The detector is not in this release. The review found
-the faults below, so the proposal must change before it is built. The
-"Covered by" column names the runs the change will need.
+specification at hand. The first review found the faults D1 to D7, and the
+rule and the plan were changed. The changed version was reviewed again in
+the same way, with the model run on worked cases, and that review found E1
+to E9 (second table). The detector was then built as changed for both.
 
 .. list-table::
    :header-rows: 1
@@ -373,5 +374,96 @@ interference figure at all 56 points with a fixed and with a per-antenna
 faded interferer (worst +0.77 dB), and flags no clean tone with one, two or
 four streams at four symbols. Clean channels of 12 or more equal taps at N =
 64 are still flagged at a few tones of their main lobe. The revised rule
-costs 88 cycles at N = 64 (1,237 of 1,280 in the worst case) and needs a
-second review before its RTL is written.
+costs 88 cycles at N = 64 (1,237 of 1,280 in the worst case) in the plan,
+and 86 cycles as built.
+
+The second review worked the revised rule, the model and the plan. Its
+rows follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - The plan cleared the LS mask only when the scans start, and the scans
+       are skipped at ``GAMMA`` = 0. A packet at ``GAMMA`` = 0 after one that
+       flagged tones 5 to 8 would find those tones unknown at the LS port
+       while its links start from the ingest record's K.
+     - high
+     - The mask is cleared by reset and at every start of processing, and
+       set only by the done pulse of the scans.
+     - ``detect_back_to_back`` (``GAMMA`` changed between packets),
+       ``a_mask_clear_on_scan`` and ``a_flag_read_in_range`` in
+       ``tce_ingest_detect``
+   * - E2
+     - The per-bank flag counts were written only by the scans, so a
+       ``GAMMA`` = 0 packet on a bank that flagged three tones before would
+       report 3 in header beat 1.
+     - high
+     - The sequencer clears the bank's counts when it enters PROCESS and
+       loads them at the done pulse.
+     - ``detect_back_to_back``, ``detect_gamma_zero``, ``a_flag_count`` in
+       ``tce_seq``
+   * - E3
+     - An interferer at a band edge costs more than 1 dB even when every
+       jammed tone is flagged: tones 23 to 26 at N = 64, 4x4 and 30 dB cost
+       +6.79 dB in the model, and erasing the same tones with no interferer
+       costs +6.90 dB. The loss is that of estimating unknown tones at the
+       edge of the used band, not of the detector. The acceptance points
+       draw the interferer tones at random.
+     - medium
+     - Not fixed. The verification plan states how the acceptance runs
+       place the tones, and the band-edge case is a known issue whose
+       remedy lies in the estimate of edge tones.
+     - none yet (known issue)
+   * - E4
+     - A clean channel that fits the prefix can still lose its estimate: 12
+       or 16 equal in-phase taps at N = 64, 1x1, 30 dB flag two or four
+       tones of the main lobe, and the NMSE goes from about -33.5 dB to
+       about 0 dB.
+     - medium
+     - Not fixed. The specification's limits give the cost and name
+       ``GAMMA`` = 0 as the way to avoid it, and it is a known issue.
+     - ``detect_equal_taps`` (16 taps, four flagged)
+   * - E5
+     - An antenna that carries almost nothing (noise at 0.25 LSB rms) raises
+       tones on about 5% of antennas at N = 64 and 13% at N = 512, and the
+       shared flags take those tones from the other antennas too.
+     - low
+     - Not fixed, a known issue. A floor on the censored mean (for example
+       ``Pkept >= Nsym * Nkept``) was proposed and not tried.
+     - ``detect_corners`` (nearly silent antenna)
+   * - E6
+     - A tone with no kept neighbour 4 to 7 tones away is never raised, so a
+       map that uses every eighth tone turns the detector off, and an
+       erased neighbour can hide a jammed tone.
+     - low
+     - Not fixed, stated in the specification's limits and left to the
+       excision pass.
+     - ``detect_corners`` (one used tone)
+   * - E7
+     - The one-symbol false-flag rate was given as 1.5e-5 per tone. Noise
+       alone gives 2.4e-5 at N = 64 and 1.1e-5 at N = 512.
+     - low
+     - The rate is given per N.
+     - ``make model MODEL_ARGS=--detector``
+   * - E8
+     - The plan did not say that the first two window shifts of an antenna
+       test nothing, so a test could read stale window entries.
+     - low
+     - Tests start at each antenna's third word of the second scan.
+     - ``detect_back_to_back`` (first packet from random flop state),
+       ``a_known_after_scan`` in ``tce_ingest_detect``
+   * - E9
+     - A start of packet that truncates a packet and claims its bank again
+       could let the old beat's power land in the new packet's Psum if the
+       squares sat after the record stage.
+     - low
+     - The sums are updated from the record stage with the same kill as the
+       rest of the record.
+     - ``detect_random``, ``truncate_one_bank``

@@ -822,6 +822,20 @@ These cases follow from the rule.
   take the last known tone of an antenna. Its links then have K = 0 (see
   "Known tones").
 
+The rule has limits that software should know.
+
+* A clean channel whose power gathers in a narrow lobe wider than the
+  neighbour test allows loses tones to it. Twelve or sixteen equal in-phase
+  taps at N = 64 have two to four tones of their main lobe flagged, and the
+  estimate is then lost (NMSE near 0 dB against about -33 dB with ``GAMMA``
+  = 0). Software that expects such channels sets ``GAMMA`` to 0.
+* A tone with no kept neighbour four to seven tones away is never raised, so
+  a tone map that uses every eighth tone turns the detector off. Such tones
+  are left to the excision pass.
+* An interferer at the edge of the used band costs more than one in the
+  middle, even when every jammed tone is flagged, because flagged tones at
+  the edge are estimated from one side only.
+
 For example, take N = 64 with tones 1 to 52 used, no erasure, Nsym = 4 and
 every sample (100, 0), except tones 5, 20 and 40 of antenna 2, where every
 sample is (1000, 0). On antenna 2, Nsamp = 208, Psum = 4 * (49 * 10^4 + 3 *

@@ -172,7 +172,7 @@ The other keys belong to the generator.
    * - ``read_all``
      - none
      - reads every register and table word
-   * - ``sweep``
+   * - ``write_range``
      - ``addr``, ``first``, ``last``, ``err``
      - writes every value from ``first`` to ``last`` and reads each back
    * - ``apply``, ``clear_counters``

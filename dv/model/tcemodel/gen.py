@@ -494,7 +494,7 @@ class Generator:
         if self.block.status_known() is not None:
             self.apb_read(0x00C)
 
-    def op_sweep(self, step):
+    def op_write_range(self, step):
         """Writes every value from `first` to `last` to one register, each read back."""
         addr = number(step["addr"])
         for value in range(number(step["first"]), number(step["last"]) + 1):
