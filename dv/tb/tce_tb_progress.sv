@@ -44,20 +44,23 @@ module tce_tb_progress
   // acceptance or a block that waits for a feed gap and the engine latency.
   // A link gets 6 answers in its first iteration and 8 in each later one,
   // the antenna step one, and consecutive answers are less than a window
-  // apart.
+  // apart. The detector's scans, when GAMMA is set, come on top with the
+  // bound that tce_ingest_detect asserts.
   function automatic int unsigned process_bound(input cfg_t cfg);
     int unsigned words;
     int unsigned response_max;
     int unsigned window;
     int unsigned answers;
+    int unsigned scans;
     words = words_of_cfg(cfg);
+    scans = cfg.gamma != '0 ? (int'(cfg.nrx_m1) + 1) * (2 * words + 2) + 14 : 0;
     response_max = 6 * words + 64;
     if ((3 * words + 48) + (2 * words + 32) + 2 > response_max) begin
       response_max = (3 * words + 48) + (2 * words + 32) + 2;
     end
     window  = response_max + QUIET_MAX + 1;
     answers = links_of_cfg(cfg) * (8 * (int'(cfg.niter_m1) + 1) - 2) + 1;
-    return (answers + 1) * window;
+    return (answers + 1) * window + scans;
   endfunction
 
   function automatic int unsigned ingest_bound(input cfg_t cfg);
