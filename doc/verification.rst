@@ -1333,6 +1333,16 @@ bank's record. ``tce_ingest_max`` runs ``tce_ingest`` with every input and
 bank state free and proves by k-induction (depth 4) that A(r) of every bank
 and antenna stays at or below 2048.
 
+The ingest harnesses tie ``detect_start`` low, so they say nothing about the
+jammed-tone detector. ``tce_ingest_detect`` runs the detector alone, with the
+raw words, the record figures and the LS port free and the packet format held
+from the start, as the PROCESS bank's configuration is. It proves by
+k-induction (depth 4) that the done pulse comes exactly Nrx (2 N/8 + 2) + 14
+cycles after the start and at no other time, and that raw reads are issued
+only in between, for every N and Nrx. Lemmas tie the request counters and
+every stage of the scan pipeline to the cycles since the start. With the
+bound in the harness raised by one cycle, the induction step fails.
+
 Results
 ~~~~~~~
 
@@ -1343,6 +1353,11 @@ a machine shared with other jobs. The ``abc
 pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
 before the claim-order assertion was added, and between 117 s and 157 s with
 it.
+With the jammed-tone detector in ingest, ``tce_ingest`` took 181 s,
+``tce_ingest_one_bank`` 133 s and ``tce_ingest_max`` 67 s on a machine with a
+load average of about 20, where ``tce_ingest`` without the detector took
+176 s and ``tce_ingest_max`` 10 s. The multipliers of the detector stay in
+the k-induction model of ``tce_ingest_max``.
 
 .. list-table::
    :header-rows: 1
@@ -1366,15 +1381,19 @@ it.
    * - ``tce_ingest``
      - abc pdr
      - pass
-     - 125 s
+     - 181 s
    * - ``tce_ingest_one_bank``
      - abc pdr
      - pass
-     - 38 s
+     - 133 s
    * - ``tce_ingest_max``
      - k-induction, depth 4
      - pass
-     - 12 s
+     - 67 s
+   * - ``tce_ingest_detect``
+     - k-induction, depth 4
+     - pass
+     - 3 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass

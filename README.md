@@ -79,7 +79,7 @@ Other targets:
 | `make pnr` | the OpenROAD flow to routing for one run of the layout plan (`UNIT=...`), then `syn/report.py` |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
-| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, output order, transport, conversion and drain progress, sequencer progress, the tapdet contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the engine contract |
+| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, the jammed-tone detector's scan bound, output order, transport, conversion and drain progress, sequencer progress, the tapdet contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the engine contract |
 | `make coverage` | `make test`, then `make coverage-report` |
 | `make coverage-report` | line and branch coverage of the last `make test`, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
@@ -228,7 +228,7 @@ the other runs keep the hierarchy.
 
 | Unit | Cells (`make synth UNIT=...`) | Runs of `make pnr UNIT=...`, cells | Left out of the runs |
 | --- | --- | --- | --- |
-| tce_ingest | 60,628 | `tce_ingest_ls` 28,667, `tce_layout_ingest` 27,501 | antennas 1 to 3 of the beat rotation, gathering and saturation checks |
+| tce_ingest | 221,768, of which `tce_ingest_detect` 143,720 | `tce_ingest_ls` 28,667, `tce_layout_ingest` 27,501 | antennas 1 to 3 of the beat rotation, gathering and saturation checks |
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
 | tce_refill | 107,514 | `tce_refill_interp` 48,058, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_xform_cross` 41,213, `tce_xform_reorder` 13,217 and 8 macros | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and the engine's own logic (input stage, tag queue, size register and the stage bypass for smaller N) |
