@@ -766,8 +766,8 @@ until it equals the link level's exponent.
 Results
 ~~~~~~~
 
-These figures were measured by ``make coverage`` over 148 runs, all of them
-passing.
+These figures were measured by ``make test`` and ``make coverage-report``
+(the two steps of ``make coverage``) over 181 runs, all of them passing.
 
 .. list-table::
    :header-rows: 1
@@ -777,17 +777,19 @@ passing.
      - Result
    * - Lines
      - 90%
-     - 2,595 of 2,596 (99.9%)
+     - 2,938 of 2,940 (99.9%)
    * - Branches
      - 90%
-     - 758 of 764 (99.2%)
+     - 844 of 850 (99.2%)
    * - Cover points
      - all
-     - 65 of 65
+     - 71 of 71
 
 Reading the RTL, we believe the points below cannot be reached by any
-stimulus. They stay in the figures. The run above left 7 points unreached,
-one fewer than this list. One of the two ``tce_mem_banks`` points was reached
+stimulus. They stay in the figures. The run above left 8 points unreached:
+seven of this list and one line of ``tce_seq`` (``tce_seq.sv`` line 484),
+which was not examined, because these tests were written without reading
+the RTL. One of the two ``tce_mem_banks`` points was reached
 by a case added with ``reset_during_apb``, ``tone_map_full_and_last`` and
 ``idle_while_discarding``, and it has not yet been worked out which one. The
 both-banks-QUEUED state did not occur in those cases on the two-bank builds.
