@@ -75,6 +75,11 @@ export MACRO_PLACE_HALO = 2 2
 # a small die has pin slots at the default spacing of two tracks
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Hold repair aims 20 ps above zero, because routing moved one register-file
+# address path of the delay-feedback run from a repaired slack to -3.8 ps at
+# BC. The hold check itself stays at zero.
+export HOLD_SLACK_MARGIN = 20
+
 # Slack per corner and unrouted nets
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
 
