@@ -653,6 +653,41 @@ Four interferer tones inflate sigma2 in the first iteration, which is the
 limit on ``BETA`` that the review table describes. The clean runs at N = 512
 excise about one tone per link at 0 to 10 dB and none from 25 dB on.
 
+With the jammed-tone detector in the RTL, ``make accept
+ACCEPT_ARGS=--interference-only`` (70 runs, the 56 interference points and
+their 14 clean 8-tap runs, registers at reset but ``N_LOG``, so ``GAMMA`` is
+12) gave the figures below in 565 s on two cores. The full run and the
+``--faded`` run have not been made on this RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+     - Result
+     - Worst point
+   * - Interference
+     - 1 dB
+     - met at all 56 points
+     - +0.77 dB at N = 64, 5 dB, four interferer tones
+   * - Accuracy, 8-tap points only
+     - 0.5 dB
+     - met at all 14 points
+     - +0.16 dB at N = 64, 30 dB
+   * - Tap count, 8-tap points at 10 dB and above
+     - 95%
+     - met, 2,077 of 2,080 links agree (99.9%)
+     - 99.5% at N = 64, 10 dB
+   * - Detector flags
+     - not a requirement
+     - every interferer tone flagged on every antenna, no other tone
+       flagged, header counts equal to the model's flags at every point
+     -
+   * - Bit-exactness
+     - every beat
+     - every packet of the 70 runs matches the model
+     -
+
 Coverage
 --------
 
