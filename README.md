@@ -262,7 +262,7 @@ the other runs keep the hierarchy.
 
 | Unit | Cells (`make synth UNIT=...`) | Runs of `make pnr UNIT=...`, cells | Left out of the runs |
 | --- | --- | --- | --- |
-| tce_ingest | 221,768, of which `tce_ingest_detect` 143,720 | `tce_ingest_ls` 28,667, `tce_layout_ingest` 27,501 | antennas 1 to 3 of the beat rotation, gathering and saturation checks |
+| tce_ingest | 221,768, of which `tce_ingest_detect` 143,720 | `tce_ingest_ls` 28,273, `tce_layout_ingest` (27,501 before the detector, not yet synthesized with it) | antennas 1 to 3 of the beat rotation, gathering and saturation checks, and lanes 0 to 6 of the detector's scan (squares, tone powers and per-tone products) |
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
 | tce_refill | 107,514 | `tce_refill_interp` 48,058, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_xform_cross` 41,213, `tce_xform_reorder` 13,217 and 8 macros | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and the engine's own logic (input stage, tag queue, size register and the stage bypass for smaller N) |
@@ -308,25 +308,34 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
 | `tce_xform_reorder` | 13,217 and 8 macros | 4,009 | 31.7% | 727.8 / 0.0 | 17.1 / 0.0 | 0 | 0 | 7.1 GB | 76 min |
+| `tce_refill_threshold` | 3,907 | 520 | 31.3% | 1117.5 / 0.0 | 50.4 / 0.0 | 0 | 0 | 1.9 GB | 27 min |
+| `tce_refill_forward` | 1,938 | 488 | 37.0% | 1692.3 / 0.0 | 29.2 / 0.0 | 0 | 0 | 1.7 GB | 51 min |
+| `tce_refill_jobs` | 1,059 | 193 | 35.6% | 1696.6 / 0.0 | 50.8 / 0.0 | 0 | 0 | 1.3 GB | 32 min |
+| `tce_refill_reader` | 546 | 90 | 35.0% | 1883.6 / 0.0 | 44.2 / 0.0 | 0 | 0 | 1.2 GB | 6 min |
+
+The `tce_out` row was routed before the detector's flag counts reached
+header beat 1, so `tce_out` must be laid out again. The hold repair margin
+of `syn/config.mk` (20 ps) was added after the rows above were routed. The
+first run of `tce_layout_sdf` routed with no DRC violation and +1,098.8 ps
+of setup slack, but one hold path from a delay line's write counter to its
+register-file macro ended at -3.8 ps at BC. The margin was added for that,
+and the second run is the one listed below.
 
 These runs have not finished and have no figures yet. The stage given is the
 one a run had reached when the figures above were written.
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_seq` | 25,476 | placement |
+| `tce_layout_sdf` | 14,695 | second run, in routing |
+| `tce_refill_front` | 14,892 | in routing |
+| `tce_refill_excise` | 33,075 | in routing |
+| `tce_seq` | 25,476 before the detector | stopped in placement when the detector changed the RTL, not started again |
+| `tce_out` | 19,654 | routed before the detector (above), not started again |
 | `tce_mem` | 25,782 | not started |
-| `tce_ingest_ls` | 28,667 | not started |
-| `tce_layout_sdf` | 14,695 | not started |
-| `tce_refill_front` | 14,892 | not started |
-| `tce_refill_jobs` | 1,059 | not started |
-| `tce_refill_forward` | 1,938 | not started |
-| `tce_refill_threshold` | 3,907 | not started |
-| `tce_refill_reader` | 546 | not started |
-| `tce_refill_excise` | 33,075 | not started |
-| `tce_csr` | 37,465 | not started |
+| `tce_ingest_ls` | 28,273 | not started |
+| `tce_csr` | 37,465 before the detector | not started |
 | `tce_xform_cross` | 41,213 | not started |
-| `tce_layout_ingest` | 27,501 | not started |
+| `tce_layout_ingest` | not yet synthesized with the detector | not started |
 | `tce_layout_refill` | 24,141 | not started |
 | `tce_layout_tapdet` | 30,786 | not started |
 | `tce_refill_interp` | 48,058 | not started |
@@ -360,57 +369,37 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 5 of its 21 runs. The others are listed in
-  the Layout section, and the release needs every one of them routed with
-  no negative slack, no DRC violation and no unrouted net.
+- Layout (`make pnr`) has routed 8 of its 21 runs on the current RTL, and
+  `tce_out` was routed before the detector changed it. The others are
+  listed in the Layout section, and the release needs every one of them
+  routed with no negative slack, no DRC violation and no unrouted net.
+- The jammed-tone detector is 143,720 of the 221,768 cells of `tce_ingest`
+  (`make synth UNIT=tce_ingest`), most of it the 64 squares and the per-tone
+  products of the scan front end, and it raises the block by about a fifth.
+  Its worst setup slack before placement is +314.8 ps, from the PROCESS
+  bank select to the GAMMA * Pkept product. The whole-block figures of
+  `make synth` and the netlist checks of `make netlist` are those of the RTL
+  before the detector and must be measured again.
 - Layout does not cover the own logic of `tce_xform` (input stage, tag
   queue, size register and stage bypass), because the engine does not fit
   one run and a one-lane wrapper of it would keep every lane.
 - Paths between units are timed only against each unit's port delays, not
   end to end, because the whole block is never laid out as one.
-- Interference (`make accept`), last measured on the RTL without the
-  jammed-tone detector: with exactly three iterations, 28 of 56 points were
-  more than 1 dB worse than without the interferer. A pass that excises
-  restarts from the interpolated spectrum, so the jammed link gets one
-  refinement fewer, and a weak interferer tone found only in the last
-  iteration leaves that link unrefined. Several excision rules were tried in
-  the model and none meets the figure (review table, M1). The detector, a
-  received-power test before the first iteration, is now in the RTL and
-  meets the figure at every point on the model (see below), but `make
-  accept` has not been run with it. The missed points, in dB above the
-  figure without the interferer:
-
-  | N | SNR | 1 tone | 2 tones | 3 tones | 4 tones |
-  | --- | --- | --- | --- | --- | --- |
-  | 64 | 0 dB | met | met | met | +2.42 |
-  | 64 | 5 dB | met | met | met | +1.59 |
-  | 64 | 10 dB | met | met | +2.50 | +3.12 |
-  | 64 | 15 dB | met | met | +2.78 | +7.67 |
-  | 64 | 20 dB | met | met | +3.55 | +3.89 |
-  | 64 | 25 dB | met | +1.68 | +2.54 | +16.93 |
-  | 64 | 30 dB | +1.35 | +2.36 | +15.51 | +16.88 |
-  | 512 | 15 dB | met | met | met | +1.36 |
-  | 512 | 20 dB | +2.02 | +2.23 | +2.31 | +2.87 |
-  | 512 | 25 dB | +1.54 | +1.80 | +2.01 | +2.40 |
-  | 512 | 30 dB | +1.66 | +2.15 | +2.32 | +2.63 |
-
-- `make accept` has not been run on the RTL with the jammed-tone detector,
-  so the interference row and the missed points above are those of the RTL
-  without it. On the model alone (`make accept ACCEPT_ARGS=--model`) the
-  interference figure is met at all 56 points, worst +0.77 dB, and also
-  with an interferer faded per antenna (`ACCEPT_ARGS="--model --faded"`).
-  The top-level cases with jammed packets (`interferers`,
-  `register_extremes`) match the model bit for bit with the detector.
-- `registers_failed_writes` fails in all three builds. It still expects
-  PSLVERR from a write to 0x028, which is now `CFG3` and takes any value,
-  so its vector generation stops at that step.
-- The worst-case latency with the detector on (the scans, 86 cycles at N =
-  64 and 534 at N = 512, on top of every link excising in both passes) has
-  no test yet. The worst cases above run with GAMMA = 0.
+- An interferer at the edge of the used band costs more than 1 dB even
+  when the detector flags every jammed tone, because flagged edge tones are
+  estimated from one side. In the model, tones 23 to 26 at N = 64, 4x4 and
+  30 dB cost +6.79 dB, about what erasing the same tones costs with no
+  interferer. The acceptance runs draw the interferer tones at random, and
+  no acceptance run places them at the edge (review table, E3).
+- An antenna that carries almost nothing (noise at 0.25 LSB rms) raises
+  tones on about 5% of antennas at N = 64 and 13% at N = 512 in the model,
+  and the shared flags remove those tones from the other antennas (review
+  table, E5).
 - The detector flags the main lobe of a clean channel of equal taps spread
   over 12 or more taps at N = 64 or 32 or more at N = 512, at 2 to 8 tones
-  (`make model MODEL_ARGS=--detector`). The exponential profiles gave no
-  flag with four symbols.
+  (`make model MODEL_ARGS=--detector`), and the estimate of such a channel
+  is lost (NMSE near 0 dB, `detect_equal_taps`). `GAMMA` = 0 avoids it. The
+  exponential profiles gave no flag with four symbols.
 - On clean channels at N = 512 and 0 to 10 dB, about 0.8 tones per link are
   excised at the reset BETA, and each costs the link a restart.
 - The bank chain proof carries the unit figures (ingest within 7 cycles of
