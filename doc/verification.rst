@@ -897,8 +897,10 @@ These figures were measured by ``make test`` and ``make coverage-report``
 
 Reading the RTL, we believe the points below cannot be reached by any
 stimulus. They stay in the figures. The run above left 8 points unreached:
-seven of this list and one line of ``tce_seq`` (``tce_seq.sv`` line 484),
-which has not been examined yet. One of the two ``tce_mem_banks`` points was reached
+seven of this list and the default item of the sequencer's state case
+(``tce_seq.sv`` line 484), which the detector step made unreachable because
+the state now uses all eight codes of its three bits. That line is now in
+``dv/coverage_waivers.txt``. One of the two ``tce_mem_banks`` points was reached
 by a case added with ``reset_during_apb``, ``tone_map_full_and_last`` and
 ``idle_while_discarding``, and it has not yet been worked out which one. The
 both-banks-QUEUED state did not occur in those cases on the two-bank builds.
