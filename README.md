@@ -201,20 +201,21 @@ requirements' own figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | met: 957 cycles with BETA = 0 (871 in the `EXCISION_EN = 0` build, which has no detector); 1,125 to 1,158 over ten channels at reset registers; 1,055 to 1,149 in the worst cases with GAMMA = 0 (every link excising in both passes, a mixed pattern, noise only, both prefixes) | `make test` (`latency_n64`, `latency_excision`, `latency_worst_n64`) |
-| Same, N = 512 | 9,000 cycles | met: 6,907 cycles with BETA = 0 (6,373 in the `EXCISION_EN = 0` build); 7,343 to 7,355 at reset registers; 6,757 to 6,949 in the worst cases with GAMMA = 0 | `make test` (`latency_n512`, `latency_excision`, `latency_worst_n512`) |
+| Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | met: 957 cycles with BETA = 0 (871 in the `EXCISION_EN = 0` build, which has no detector); 1,125 to 1,158 over ten channels at reset registers; 1,055 to 1,149 in the worst cases with GAMMA = 0 (every link excising in both passes, a mixed pattern, noise only, both prefixes); 1,196 in the worst cases found with the detector on (GAMMA at reset, 86 cycles of scans) | `make test` (`latency_n64`, `latency_excision`, `latency_worst_n64`, `latency_worst_detect_n64`) |
+| Same, N = 512 | 9,000 cycles | met: 6,907 cycles with BETA = 0 (6,373 in the `EXCISION_EN = 0` build); 7,343 to 7,355 at reset registers; 6,757 to 6,949 in the worst cases with GAMMA = 0; 7,494 in the worst cases found with the detector on (534 cycles of scans) | `make test` (`latency_n512`, `latency_excision`, `latency_worst_n512`, `latency_worst_detect_n512`) |
 | Transform engine latency, first word in to first word out | 2 N/8 + 32 | 33, 53, 86 and 151 cycles at N = 64, 128, 256 and 512 | `make test` (`tb_xform`) |
 | Accuracy, RTL NMSE against the double-precision model, 0 to 30 dB, 5/8/12 taps, N = 64 and 512, 208 channels per point | within 0.5 dB | met: largest difference +0.29 dB at all 42 points | `make accept` |
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
-| Interference, 20 dB interferer on 1 to 4 tones, excision on | at most 1 dB worse | missed at 28 of 56 points, worst +16.93 dB (N = 64, 25 dB, four tones), measured before the jammed-tone detector was in the RTL, see known issues | `make accept` |
+| Interference, 20 dB interferer on 1 to 4 tones, excision and detector at reset | at most 1 dB worse | met at all 56 points, worst +0.77 dB (N = 64, 5 dB, four tones); every interferer tone flagged and no other tone | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
 | Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at N = 64 (job acceptance on both channels, feed gap and block order, excision gap and order), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 32 proofs and the bounded run pass in FORMAL_TIME at `JOBS=2` on a machine shared with layout runs | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order with their tags, latency 2 N/8 + 32), every N, each stage and the reorder buffer against its model and the engine with the models | proved, unbounded | first word exactly 33, 53, 86 and 151 cycles after the first input word at N = 64, 128, 256 and 512 | `make formal` (`tce_xform_stages`, `tce_xform_reorder`, `tce_xform_chain_n64` to `tce_xform_chain_n512`) |
 | Whole engine with its real stages, N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
-| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement | `make synth` |
-| `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed | `make netlist` (top-level case) |
-| Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed | `make netlist` (reset check) |
+| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement, on the RTL before the detector | `make synth` |
+| Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 221,768 cells, of which the detector 143,720, worst setup slack +314.8 ps before placement | `make synth UNIT=tce_ingest` |
+| `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the RTL before the detector | `make netlist` (top-level case) |
+| Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the RTL before the detector | `make netlist` (reset check) |
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.2% of branches, 65 of 65 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants`, `make equiv` |
 
