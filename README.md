@@ -90,12 +90,13 @@ Other targets:
 ### CI time
 
 CI aims at half an hour and must end well within 120 minutes on two cores.
-The last full run of `.ci/run`, with an empty HOME and build folder, 21
-formal runs, 30 mutant rows and 154 test runs (154 passed, 0 failed), took
-16 min 46 s at `JOBS=2` on an 8-core machine that was running layout and
-other jobs at the same time. The step times below come from an earlier run
-of `.ci/run` under the same conditions (load average about 15), with 11
-proofs and 85 test runs.
+The last full run of `.ci/run`, with an empty HOME and build folder, 33
+formal runs, 30 mutant rows and 195 test runs (195 passed, 0 failed), took
+30 min 26 s at `JOBS=2` on an 8-core machine that was running three layout
+runs, an acceptance run and other jobs at the same time. An earlier run with
+21 formal runs and 154 test runs took 16 min 46 s under a lighter load. The
+step times below come from a still earlier run under a load average of
+about 15, with 11 proofs and 85 test runs.
 
 | Step | Wall time | Make target |
 | --- | --- | --- |
