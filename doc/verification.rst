@@ -1331,8 +1331,8 @@ result within 21 cycles and the next ones every 10 cycles. The difference
 never exceeds 7 for any T, so 9 is not reached, and larger N only spaces the
 blocks further apart. In simulation, ``a_noise_waiting`` in ``tce_tapdet``
 asserts the bound of 9 in every case, next to the queue assertions in
-``tce_tapdet_noise``. It has passed ``tb_tapdet``, and the top-level cases
-have not yet run with it. No case reports the largest count.
+``tce_tapdet_noise``. It has held in ``tb_tapdet`` and in every top-level
+case of ``make test``. No case reports the largest count.
 
 The engine contract is proved in three steps at every size. Each stage of
 the engine is first shown to match a small control model, and the engine is

@@ -432,8 +432,8 @@ feature or check not yet built.
   and forward blocks (at most 7 at N = 64, see "Unit contracts" in the
   verification document), which no tool checks. The assertion
   `a_noise_waiting` in `tce_tapdet` checks the bound in every simulation
-  case. It has passed `tb_tapdet`, but the top-level cases have not yet run
-  with it.
+  case, and it has held in `tb_tapdet` and in every top-level case of
+  `make test`. No case reports the largest count.
 - The block exponent proofs cover the units that form each exponent (e_LS,
   e_F and e_X in refill, the engine's output exponent, A(r) in ingest). The
   exponents that the sequencer and refill only carry between units are
