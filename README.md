@@ -310,6 +310,8 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
 | `tce_xform_reorder` | 13,217 and 8 macros | 4,009 | 31.7% | 727.8 / 0.0 | 17.1 / 0.0 | 0 | 0 | 7.1 GB | 76 min |
+| `tce_refill_excise` | 33,075 | 4,230 | 31.2% | 1407.0 / 0.0 | 43.5 / 0.0 | 0 | 0 | 10.4 GB | 170 min |
+| `tce_refill_front` | 14,892 | 2,426 | 34.6% | 1849.9 / 0.0 | 33.0 / 0.0 | 0 | 0 | 6.4 GB | 76 min |
 | `tce_refill_threshold` | 3,907 | 520 | 31.3% | 1117.5 / 0.0 | 50.4 / 0.0 | 0 | 0 | 1.9 GB | 27 min |
 | `tce_refill_forward` | 1,938 | 488 | 37.0% | 1692.3 / 0.0 | 29.2 / 0.0 | 0 | 0 | 1.7 GB | 51 min |
 | `tce_refill_jobs` | 1,059 | 193 | 35.6% | 1696.6 / 0.0 | 50.8 / 0.0 | 0 | 0 | 1.3 GB | 32 min |
@@ -329,14 +331,12 @@ one a run had reached when the figures above were written.
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
 | `tce_layout_sdf` | 14,695 | second run, in routing |
-| `tce_refill_front` | 14,892 | in routing |
-| `tce_refill_excise` | 33,075 | in routing |
 | `tce_seq` | 25,476 before the detector | stopped in placement when the detector changed the RTL, not started again |
 | `tce_out` | 19,654 | routed before the detector (above), not started again |
-| `tce_mem` | 25,782 | not started |
+| `tce_mem` | 25,782 | in placement |
 | `tce_ingest_ls` | 28,273 | not started |
 | `tce_csr` | 37,465 before the detector | not started |
-| `tce_xform_cross` | 41,213 | not started |
+| `tce_xform_cross` | 41,213 | in placement |
 | `tce_layout_ingest` | not yet synthesized with the detector | not started |
 | `tce_layout_refill` | 24,141 | not started |
 | `tce_layout_tapdet` | 30,786 | not started |
@@ -371,7 +371,7 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 8 of its 21 runs on the current RTL, and
+- Layout (`make pnr`) has routed 10 of its 21 runs on the current RTL, and
   `tce_out` was routed before the detector changed it. The others are
   listed in the Layout section, and the release needs every one of them
   routed with no negative slack, no DRC violation and no unrouted net.
