@@ -333,10 +333,10 @@ one a run had reached when the figures above were written.
 | `tce_layout_sdf` | 14,695 | second run, in routing |
 | `tce_seq` | 25,476 before the detector | stopped in placement when the detector changed the RTL, not started again |
 | `tce_out` | 19,654 | routed before the detector (above), not started again |
-| `tce_mem` | 25,782 | in placement |
+| `tce_mem` | 25,782 | in floorplan |
 | `tce_ingest_ls` | 28,273 | not started |
 | `tce_csr` | 37,465 before the detector | not started |
-| `tce_xform_cross` | 41,213 | in placement |
+| `tce_xform_cross` | 41,213 | in global routing |
 | `tce_layout_ingest` | not yet synthesized with the detector | not started |
 | `tce_layout_refill` | 24,141 | not started |
 | `tce_layout_tapdet` | 30,786 | not started |
