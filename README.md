@@ -264,14 +264,14 @@ the other runs keep the hierarchy.
 
 | Unit | Cells (`make synth UNIT=...`) | Runs of `make pnr UNIT=...`, cells | Left out of the runs |
 | --- | --- | --- | --- |
-| tce_ingest | 221,768, of which `tce_ingest_detect` 143,720 | `tce_ingest_ls` 28,273, `tce_layout_ingest` (27,501 before the detector, not yet synthesized with it) | antennas 1 to 3 of the beat rotation, gathering and saturation checks, and lanes 0 to 6 of the detector's scan (squares, tone powers and per-tone products) |
+| tce_ingest | 221,768, of which `tce_ingest_detect` 143,720 | `tce_ingest_ls` 28,273, `tce_layout_ingest` 54,942 | antennas 1 to 3 of the beat rotation, gathering and saturation checks, and lanes 0 to 6 of the detector's scan (squares, tone powers and per-tone products) |
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
 | tce_refill | 107,514 | `tce_refill_interp` 48,058, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_xform_cross` 41,213, `tce_xform_reorder` 13,217 and 8 macros | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and the engine's own logic (input stage, tag queue, size register and the stage bypass for smaller N) |
 | tce_tapdet | 59,692 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 30,786 | tap lanes 0 to 5 (their squares, pair sums and three-tap energies) |
-| tce_seq | 25,476 | `tce_seq` | nothing |
-| tce_out | 19,654 | `tce_out` | nothing |
-| tce_csr | 37,465 | `tce_csr` | nothing |
+| tce_seq | 26,195 | `tce_seq` | nothing |
+| tce_out | 19,406 | `tce_out` | nothing |
+| tce_csr | 37,708 | `tce_csr` | nothing |
 
 The wrappers are these:
 
@@ -331,13 +331,13 @@ one a run had reached when the figures above were written.
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
 | `tce_layout_sdf` | 14,695 | second run, in routing |
-| `tce_seq` | 25,476 before the detector | stopped in placement when the detector changed the RTL, not started again |
-| `tce_out` | 19,654 | routed before the detector (above), not started again |
-| `tce_mem` | 25,782 | in floorplan |
+| `tce_seq` | 26,195 | stopped in placement when the detector changed the RTL, not started again |
+| `tce_out` | 19,406 | routed before the detector (above), not started again |
+| `tce_mem` | 25,782 | stopped in placement to free memory for the other runs |
 | `tce_ingest_ls` | 28,273 | not started |
-| `tce_csr` | 37,465 before the detector | not started |
-| `tce_xform_cross` | 41,213 | in global routing |
-| `tce_layout_ingest` | not yet synthesized with the detector | not started |
+| `tce_csr` | 37,708 | not started |
+| `tce_xform_cross` | 41,213 | stopped in detailed routing at 10 GB to free memory for the other runs |
+| `tce_layout_ingest` | 54,942 | not started |
 | `tce_layout_refill` | 24,141 | not started |
 | `tce_layout_tapdet` | 30,786 | not started |
 | `tce_refill_interp` | 48,058 | not started |
@@ -375,6 +375,11 @@ feature or check not yet built.
   `tce_out` was routed before the detector changed it. The others are
   listed in the Layout section, and the release needs every one of them
   routed with no negative slack, no DRC violation and no unrouted net.
+- `tce_layout_ingest` grew from 27,501 to 54,942 cells with one lane of the
+  detector (`make synth UNIT=tce_layout_ingest`), more than one layout run
+  should hold on a 24 GB machine (about 50,000 cells). The plan must split
+  it, for example into the detector alone and the tone input with the
+  detector tied off, before it is run.
 - The jammed-tone detector is 143,720 of the 221,768 cells of `tce_ingest`
   (`make synth UNIT=tce_ingest`), most of it the 64 squares and the per-tone
   products of the scan front end, and it raises the block by about a fifth.
