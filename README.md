@@ -407,6 +407,10 @@ feature or check not yet built.
   (`make model MODEL_ARGS=--detector`), and the estimate of such a channel
   is lost (NMSE near 0 dB, `detect_equal_taps`). `GAMMA` = 0 avoids it. The
   exponential profiles gave no flag with four symbols.
+- A tone with no kept neighbour four to seven tones away is never flagged,
+  so a tone map that uses every eighth tone turns the detector off, and an
+  erased neighbour can hide a jammed tone. Such tones are left to the
+  excision pass (review table, E6).
 - On clean channels at N = 512 and 0 to 10 dB, about 0.8 tones per link are
   excised at the reset BETA, and each costs the link a restart.
 - The bank chain proof carries the unit figures (ingest within 7 cycles of
