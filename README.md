@@ -310,6 +310,7 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
 | `tce_xform_reorder` | 13,217 and 8 macros | 4,009 | 31.7% | 727.8 / 0.0 | 17.1 / 0.0 | 0 | 0 | 7.1 GB | 76 min |
+| `tce_layout_sdf` | 14,695 and 4 macros | 2,688 | 33.0% | 967.2 / 0.0 | 13.4 / 0.0 | 0 | 0 | 6.0 GB | 82 min |
 | `tce_refill_excise` | 33,075 | 4,230 | 31.2% | 1407.0 / 0.0 | 43.5 / 0.0 | 0 | 0 | 10.4 GB | 170 min |
 | `tce_refill_front` | 14,892 | 2,426 | 34.6% | 1849.9 / 0.0 | 33.0 / 0.0 | 0 | 0 | 6.4 GB | 76 min |
 | `tce_refill_threshold` | 3,907 | 520 | 31.3% | 1117.5 / 0.0 | 50.4 / 0.0 | 0 | 0 | 1.9 GB | 27 min |
@@ -319,18 +320,17 @@ time is the sum of its steps, on a machine shared with other jobs.
 
 The `tce_out` row was routed before the detector's flag counts reached
 header beat 1, so `tce_out` must be laid out again. The hold repair margin
-of `syn/config.mk` (20 ps) was added after the rows above were routed. The
-first run of `tce_layout_sdf` routed with no DRC violation and +1,098.8 ps
-of setup slack, but one hold path from a delay line's write counter to its
-register-file macro ended at -3.8 ps at BC. The margin was added for that,
-and the second run is the one listed below.
+of `syn/config.mk` (20 ps) was added after the other rows were routed and
+before the `tce_layout_sdf` row. The first run of `tce_layout_sdf` routed
+with no DRC violation and +1,098.8 ps of setup slack, but one hold path from
+a delay line's write counter to its register-file macro ended at -3.8 ps at
+BC. The margin was added for that, and the row above is the second run.
 
 These runs have not finished and have no figures yet. The stage given is the
 one a run had reached when the figures above were written.
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_layout_sdf` | 14,695 | second run, in routing |
 | `tce_seq` | 26,195 | stopped in placement when the detector changed the RTL, not started again |
 | `tce_out` | 19,406 | routed before the detector (above), not started again |
 | `tce_mem` | 25,782 | stopped in placement to free memory for the other runs |
@@ -371,7 +371,7 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 10 of its 21 runs on the current RTL, and
+- Layout (`make pnr`) has routed 11 of its 21 runs on the current RTL, and
   `tce_out` was routed before the detector changed it. The others are
   listed in the Layout section, and the release needs every one of them
   routed with no negative slack, no DRC violation and no unrouted net.
