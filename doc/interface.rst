@@ -416,7 +416,7 @@ write to them with ``i_apb_pstrb[0]`` low does nothing. The access types are RW
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010001
+     - 0x00010000
      - major in 31:16, minor in 15:0
    * - 0x008
      - ``CTRL``
@@ -508,9 +508,9 @@ is the minimum window Lmin. ``OUT_SCALE`` is S, the output's power-of-two
 scale. ``BETA`` is the excision threshold, where 0 disables excision.
 ``LONG_RATIO`` is the echo test ratio, where 0 disables the test. ``GAMMA``
 is the threshold of the jammed-tone detector (see "Jammed-tone detector"),
-where 0 disables the detector. It is independent of ``BETA``. ``CFG3`` did
-not exist before version 0x00010001, so software that never writes it runs
-with the detector at its reset threshold. The training
+where 0 disables the detector. It is independent of ``BETA``. Software
+that never writes ``CFG3`` runs with the detector at its reset threshold.
+The training
 symbol on tone k is j^q for the quadrant q of that tone. The reset value of
 ``COVER`` is the 4 x 4 Hadamard cover with rows ++++, +-+-, ++-- and +--+.
 

@@ -57,7 +57,7 @@ package tce_pkg;
 
   // Identification
   localparam logic [31:0] TCE_ID = 32'h5443_4531;
-  localparam logic [31:0] TCE_VERSION = 32'h0001_0001;
+  localparam logic [31:0] TCE_VERSION = 32'h0001_0000;
 
   // Samples and words
   typedef logic signed [MANT_W-1:0] mant_t;

@@ -45,7 +45,7 @@
 
 /* Reset values */
 #define TCE_ID_VALUE           0x54434531u
-#define TCE_VERSION_VALUE      0x00010001u
+#define TCE_VERSION_VALUE      0x00010000u
 #define TCE_CFG0_RESET         0x00023330u
 #define TCE_CFG1_RESET         0x00000100u
 #define TCE_CFG2_RESET         0x00180600u

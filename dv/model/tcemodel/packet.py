@@ -6,7 +6,7 @@ from . import algo
 from . import fixed
 
 ID_VALUE = 0x54434531
-VERSION_VALUE = 0x00010001
+VERSION_VALUE = 0x00010000
 
 CAUSE_STREAMS = 1
 CAUSE_TONE_GAP = 2
