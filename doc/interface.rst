@@ -137,7 +137,10 @@ The whole block is one clock domain, so there is one reset. While
 value, both banks become FREE, every counter and status bit clears and any
 packet in flight is lost. During reset ``o_s_axis_tready``,
 ``o_m_axis_tvalid``, ``o_apb_pready`` and ``o_irq`` are low, so no port
-accepts a transfer. An output packet cut by reset is never resumed.
+accepts a transfer. ``o_m_axis_tlast`` and ``o_apb_pslverr`` are low and
+``o_apb_prdata`` is zero as well. ``o_m_axis_tdata`` and ``o_m_axis_tuser``
+are not reset and are defined only while ``o_m_axis_tvalid`` is high. An
+output packet cut by reset is never resumed.
 
 The first rising edge at which ``i_rst_n`` is sampled high raises
 ``o_s_axis_tready`` and ``o_apb_pready``. A beat or an APB access can
@@ -189,11 +192,12 @@ Sample (a, t) is antenna a and tone k + t, for a = 0..3 and t = 0..1.
      - the front end marks sample (a, t) unreliable
 
 A packet is Nsym training symbols, in order, each sent as N/2 beats with tone
-index 0, 2, ..., N - 2. Tone-map and training bits of tones at or above N are
-ignored, and the header's count of used tones counts tones below N only. It therefore has Nsym * N / 2 beats. The first beat
+index 0, 2, ..., N - 2. It therefore has Nsym * N / 2 beats. The first beat
 has the start-of-packet bit and the last beat has TLAST. Tones are in FFT bin
 order, so tone 0 is DC. Every tone of every symbol is sent, used or not.
-Samples of antennas a >= Nrx are ignored. ``o_s_axis_tready`` is high
+Tone-map and training bits of tones at or above N are ignored, and the
+header's count of used tones counts tones below N only. Samples of antennas
+a >= Nrx are ignored. ``o_s_axis_tready`` is high
 whenever the block is out of reset, so one beat per cycle is taken,
 sustained, and gaps of any length are allowed between beats.
 
@@ -263,8 +267,8 @@ packet's tone map in increasing tone index. Each used tone takes
 B = ceil(Nrx * Nss / 4) beats, and beat j of a tone carries links 4j to 4j + 3.
 Null tones are not sent. Link l = r * Nss + s is the link from stream s to
 antenna r. ``o_m_axis_tvalid`` stays high from the first header beat to the
-TLAST beat when the detector is ready, so a packet leaves at one beat per
-cycle. The detector can stall at any beat.
+TLAST handshake, so a packet leaves at one beat per cycle while the detector
+is ready. The detector can stall at any beat.
 
 .. list-table:: Output TUSER
    :header-rows: 1
@@ -647,15 +651,18 @@ They abort the packet that would use them (see "Configuration conflicts").
 Shadowing and apply
 ~~~~~~~~~~~~~~~~~~~
 
-``CFG0`` to ``CFG3``, ``TONE_MAP`` and ``TRAINING`` are shadow registers.
-Reading them returns what software wrote. Writing ``APPLY`` copies every
-shadow register into the active set at the rising edge that completes the
-write. Every start of packet copies the active set into the bank it claims,
-whether or not an apply happened since the last packet, and the packet uses
-that copy until its bank is FREE again. A start of packet accepted at rising
-edge s uses the active set with every apply completed at or before edge s.
-Writes made after an apply, or while a packet runs, therefore never reach a
-packet until the next apply, and a packet never sees half of an update.
+The registers from ``CFG0`` to ``CFG3`` (0x010 to 0x028, which include
+``SIGMA2_FLOOR``, ``IDLE_LIMIT`` and ``COVER``), ``TONE_MAP`` and ``TRAINING``
+are shadow registers. Reading them returns what software wrote. Writing
+``APPLY`` copies every shadow register into the active set at the rising edge
+that completes the write. Every start of packet copies the active set into the
+bank it claims, whether or not an apply happened since the last packet, and
+the packet uses that copy until its bank is FREE again. A start of packet
+accepted at rising edge s uses the active set with every apply completed at or
+before edge s. Writes made after an apply, or while a packet runs, therefore
+never reach a packet until the next apply, and a packet never sees half of an
+update. ``IRQ_ENABLE`` is not shadowed and acts at the edge that completes its
+write.
 
 Interrupts
 ~~~~~~~~~~
