@@ -4,9 +4,10 @@ Design review
 The plan was reviewed against the requirements before design work started,
 by working concrete cases through it. A second reading of the plan added six
 cases, the model and acceptance runs added three more, and a reading of the
-sequencer one. The last section is the review of a proposed change that is
-not built. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or
-run that covers it. Test names are case files in ``dv/tests/cases`` run by
+sequencer one. The last section is the review of a change of the
+architecture, the jammed-tone detector, which was then built. Each row gives
+the failing case, its severity, the fix (or the reason for none) and the test
+or run that covers it. Test names are case files in ``dv/tests/cases`` run by
 ``make test``, the unit testbenches ``tb_xform`` and ``tb_tapdet``, or the
 named make target.
 
@@ -98,7 +99,7 @@ First review
      - A 34-cycle divider on each of eight links in flight missed the 1,280
        cycle target at N = 64.
      - medium
-     - The divider takes at most 18 cycles, and requests queue.
+     - The divider takes 10 cycles a request, and requests queue.
      - ``latency_n64``
    * - R13
      - A scan pass over the slot did not fit the 128-cycle link loop at
@@ -188,12 +189,13 @@ Model runs
        rest and restarts from an interpolated spectrum, so the last estimate
        had one refinement and was 22 dB worse than without the interferer.
      - high
-     - Not fixed, listed as a known issue. The earlier fix (more iterations
-       after an excising pass) was withdrawn by R1. With exactly Niter
-       iterations the model was run with each candidate rule at 48 channels
-       per point: a second sweep that takes the excised tones' leakage out
-       of sigma2 (23 of 56 points above 1 dB at 208 channels, worst +13.0
-       dB, against 28 and +16.9 dB today), a ceiling at the signal level
+     - Fixed by the jammed-tone detector (last section). The earlier fix
+       (more iterations after an excising pass) was withdrawn by Q1. With
+       exactly Niter iterations the model was run with each candidate rule
+       at 48 channels per point: a second sweep that takes the excised
+       tones' leakage out of sigma2 (23 of 56 points above 1 dB at 208
+       channels, worst +13.0 dB, against 28 and +16.9 dB with excision
+       alone), a ceiling at the signal level
        (+21.4 dB, and false excisions on clean channels rise twentyfold), a
        sorted top four (as the second sweep), filling new excisions from
        H_W instead of restarting (+19 to +27 dB), and no pass in the last
@@ -209,10 +211,11 @@ Model runs
        as erased. At 208 channels per point every point is within 1 dB
        (worst +0.77 dB), every interferer tone is found and no clean tone
        is flagged, at 4x4 only. Its review (D1 to D7 below) found clean
-       tones flagged with one stream and faded interferers missed. It needs a new register field, a per-antenna power sum
-       in ingest and two scans through the least-squares port at the start
-       of processing (about 76 cycles at N = 64), so it is a change of the
-       architecture and was not built in this release.
+       tones flagged with one stream and faded interferers missed. It needs
+       a new register field, a per-antenna power sum in ingest and two scans
+       through the least-squares port at the start of processing (about 76
+       cycles at N = 64), so it was reviewed as a change of the architecture
+       before it was built.
      - ``make accept``, ``interferers``
    * - M2
      - Clean channels at 30 dB and 512 tones. sigma2 falls below the
@@ -229,9 +232,11 @@ Model runs
        a link by two iterations, and the N = 64 latency at 4x4 with four
        symbols and three iterations reaches 1,346 cycles.
      - medium
-     - Fixed by R1. Every link runs exactly Niter iterations, so a false
+     - Fixed by Q1. Every link runs exactly Niter iterations, so a false
        excision costs at most the pass's own read. The ten channels of
-       ``latency_excision`` now take 1,039 to 1,072 cycles.
+       ``latency_excision`` took 1,039 to 1,072 cycles before the
+       jammed-tone detector was built, and take 1,125 to 1,158 with it at
+       the reset ``GAMMA``.
      - ``latency_excision``, ``latency_worst_n64``, ``latency_worst_n512``,
        ``latency_n64``
 
@@ -247,7 +252,7 @@ Sequencer reading
      - Severity
      - Fix
      - Covered by
-   * - R1
+   * - Q1
      - The extension after an excising pass made the run length depend on
        the data. A packet whose links all excise in iterations 2 and 4 runs
        six iterations on 16 links, about 1,900 cycles at N = 64 and well past
@@ -257,8 +262,11 @@ Sequencer reading
      - Every link runs exactly Niter iterations, in the sequencer, the model
        and the specification. The worst cases found take 1,149 cycles at N
        = 64 and 6,949 at N = 512, with every link excising in both passes or
-       a mixed pattern, and noise-only packets.
+       a mixed pattern, and noise-only packets, all with ``GAMMA`` = 0. With
+       the jammed-tone detector at the reset ``GAMMA`` the worst cases found
+       take 1,196 and 7,494 cycles.
      - ``latency_worst_n64``, ``latency_worst_n512``,
+       ``latency_worst_detect_n64``, ``latency_worst_detect_n512``,
        ``latency_worst_no_excision``, ``latency_excision``
 
 Detection before the first iteration
@@ -328,7 +336,9 @@ to E9 (second table). The detector was then built as changed for both.
        tell it that the field exists.
      - medium
      - A new ``VERSION``, and a disable bit whose zero keeps the detector on
-       or a rule that every ``CFG2`` write carries ``GAMMA``.
+       or a rule that every ``CFG2`` write carries ``GAMMA``. As built,
+       ``GAMMA`` is in a register of its own, ``CFG3``, whose reset value
+       keeps the detector on, and ``VERSION`` reads 0x00010001.
      - ``registers_reset_values``, ``detect_registers`` and
        ``detect_legacy_cfg2``
    * - D5
@@ -437,7 +447,8 @@ rows follow.
      - low
      - Not fixed, a known issue. A floor on the censored mean (for example
        ``Pkept >= Nsym * Nkept``) was proposed and not tried.
-     - ``detect_corners`` (nearly silent antenna)
+     - none yet (known issue). The nearly silent antenna of
+       ``detect_corners`` is that of D5, which raises nothing.
    * - E6
      - A tone with no kept neighbour 4 to 7 tones away is never raised, so a
        map that uses every eighth tone turns the detector off, and an
