@@ -694,7 +694,8 @@ Results
 
 These figures were measured by ``make accept`` with the defaults above (98
 runs, 208 channels per point), with the signal-level floor of the excision
-threshold in place.
+threshold in place. The RTL then still extended a link after an excising
+pass (review table, Q1), and the jammed-tone detector was not yet built.
 
 .. list-table::
    :header-rows: 1
@@ -720,9 +721,9 @@ threshold in place.
      - every packet of the 98 runs matches the model
      -
 
-The interference figure is a known issue. The other point above the limit is
-N = 512 at 10 dB with four tones (+1.02 dB, where the double-precision model
-gives +0.65 dB). At N = 64 and 0 dB the double-precision model degrades by the
+The interference figure was missed on that RTL. The other point above the
+limit is N = 512 at 10 dB with four tones (+1.02 dB, where the
+double-precision model gives +0.65 dB). At N = 64 and 0 dB the double-precision model degrades by the
 same +1.12 dB, so that loss comes from the algorithm at the reset ``BETA``.
 Four interferer tones inflate sigma2 in the first iteration, which is the
 limit on ``BETA`` that the review table describes. The clean runs at N = 512
