@@ -105,7 +105,7 @@ about 15, with 11 proofs and 85 test runs.
 | 30 mutant rows, two at a time, with the eqy proof of M23 | 6 min 45 s | `make mutants` |
 | Every test, built with coverage | 4 min 5 s | `make test` |
 | Coverage figures of that run | 3 s | `make coverage-report` |
-| Whole run | 15 min 26 s (16 min 46 s in the last run) | `.ci/run` |
+| Whole run | 15 min 26 s (30 min 26 s in the last run) | `.ci/run` |
 
 Nearly all of it is spent in Verilator builds, because the longest test run
 takes about 6 s. The testbenches are compiled at `-O1`, which is much faster
@@ -387,6 +387,12 @@ feature or check not yet built.
   bank select to the GAMMA * Pkept product. The whole-block figures of
   `make synth` and the netlist checks of `make netlist` are those of the RTL
   before the detector and must be measured again.
+- The full acceptance run (`make accept`) has not been made on the RTL with
+  the jammed-tone detector, so its accuracy and tap-count figures and the
+  bit-exact check of its 98 runs are those of the RTL before the detector.
+  With the detector, only the 56 interference points and their clean 8-tap
+  runs were made (`make accept ACCEPT_ARGS=--interference-only`), and the
+  `--faded` run has not been made on the RTL.
 - Layout does not cover the own logic of `tce_xform` (input stage, tag
   queue, size register and stage bypass), because the engine does not fit
   one run and a one-lane wrapper of it would keep every lane.
@@ -397,11 +403,13 @@ feature or check not yet built.
   estimated from one side. In the model, tones 23 to 26 at N = 64, 4x4 and
   30 dB cost +6.79 dB, about what erasing the same tones costs with no
   interferer. The acceptance runs draw the interferer tones at random, and
-  no acceptance run places them at the edge (review table, E3).
+  no acceptance run places them at the edge (review table, E3). The figure
+  comes from a model run of the review that no make target repeats.
 - An antenna that carries almost nothing (noise at 0.25 LSB rms) raises
   tones on about 5% of antennas at N = 64 and 13% at N = 512 in the model,
   and the shared flags remove those tones from the other antennas (review
-  table, E5).
+  table, E5). These rates come from a model run of the review that no make
+  target repeats, and no test case has such an antenna.
 - The detector flags the main lobe of a clean channel of equal taps spread
   over 12 or more taps at N = 64 or 32 or more at N = 512, at 2 to 8 tones
   (`make model MODEL_ARGS=--detector`), and the estimate of such a channel
@@ -412,7 +420,8 @@ feature or check not yet built.
   erased neighbour can hide a jammed tone. Such tones are left to the
   excision pass (review table, E6).
 - On clean channels at N = 512 and 0 to 10 dB, about 0.8 tones per link are
-  excised at the reset BETA, and each costs the link a restart.
+  excised at the reset BETA (`make accept`), and each costs the link a
+  restart.
 - The bank chain proof carries the unit figures (ingest within 7 cycles of
   the end of its packet, start within 4, PROCESS within 9,040 cycles, the
   figure of the sequencer proof's largest configuration: N = 64, 2x2, two
