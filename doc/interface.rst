@@ -244,7 +244,9 @@ A start of packet that truncates its predecessor frees that bank in the same
 cycle, and then claims the lowest-numbered FREE bank, counting the one just
 freed. It therefore never finds itself without a bank because of the packet
 it truncated. The sequence number grows by one at every bank claim, so a
-truncated packet and an aborted one each use a number.
+truncated packet and an aborted one each use a number, and it wraps from
+0xFFFF to 0. A start of packet that aborts with STREAMS or is dropped with
+NO_BANK claims no bank and uses no number.
 
 Configuration conflicts
 ~~~~~~~~~~~~~~~~~~~~~~~
