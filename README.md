@@ -432,6 +432,11 @@ feature or check not yet built.
   two banks. The output proofs run at N = 64 and two banks. Larger N, more
   links, three or four iterations and the `NUM_BANKS = 1` build are covered
   by simulation alone, including the same properties as concurrent SVA.
+- The sequencer proofs let the harness answer the units' requests at any
+  time, except that an answer must come within a window of cycles of the one
+  before. That window rule is argued from the unit contracts and not proved
+  with the real units, and `a_answer_window` in `tce_seq` checks it in every
+  simulation case ("Sequencer" in the verification document).
 - Of the unit contracts that the sequencer proof assumes, the refill,
   tapdet and engine ones and the detector's scan bound are proved. The refill contracts are proved at
   N = 64 only, which is the size of the sequencer proof, and for the default
