@@ -41,7 +41,9 @@ First review
      - high
      - An excised tone is interpolated between known tones and the threshold
        uses max(sigma2, floor). The specification states the limit on BETA.
-     - ``interferers``, ``interferers_no_excision``, ``make model``
+     - ``interferers``, ``interferers_no_excision``, ``make model``, and
+       ``detect_gamma_zero``, where the interferers reach the excision passes
+       with the detector off
    * - R4
      - Nsym = 3 with two or three streams has no orthogonal cover, so the
        plain 1/Nsym despreading leaks streams into each other.
@@ -140,7 +142,7 @@ Second review
      - high
      - An iteration whose pass excises interpolates every unknown tone from
        the known tones.
-     - ``interferers``, ``make model``
+     - ``interferers``, ``detect_gamma_zero``, ``make model``
    * - S3
      - A tap beyond the prefix (N = 64, powers 1.0, 0.2 and 0.25 at taps 0,
        10 and 20) gave a short window with no flag.
@@ -161,7 +163,9 @@ Second review
      - high
      - The excision pass runs before the inverse feed and records the last
        surviving known tone.
-     - ``interferers`` (tones 1, 2, 30 and 63)
+     - ``detect_gamma_zero`` (tones 1, 2, 45 and 63, detector off). In
+       ``interferers`` (tones 1, 2, 30 and 63) the detector flags these tones
+       before any excision pass.
    * - S6
      - Nsym = 3 with two or three streams was always aborted, though a
        full-rank cover can be inverted with shifts.
