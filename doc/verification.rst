@@ -693,9 +693,8 @@ Results
 ~~~~~~~
 
 These figures were measured by ``make accept`` with the defaults above (98
-runs, 208 channels per point), with the signal-level floor of the excision
-threshold in place. The RTL then still extended a link after an excising
-pass (review table, Q1), and the jammed-tone detector was not yet built.
+runs, 208 channels per point) on the RTL with the jammed-tone detector at its
+reset ``GAMMA``.
 
 .. list-table::
    :header-rows: 1
@@ -710,59 +709,26 @@ pass (review table, Q1), and the jammed-tone detector was not yet built.
      - +0.29 dB at N = 64, 5 taps, 30 dB
    * - Tap count
      - 95%
-     - met, 6,215 of 6,240 links agree (99.6%)
+     - met, 6,219 of 6,240 links agree (99.7%)
      - 97.1% at N = 512, 5 taps, 30 dB
    * - Interference
      - 1 dB
-     - missed at 2 of 56 points
-     - +1.12 dB at N = 64, 0 dB, four interferer tones
+     - met at all 56 points
+     - +0.77 dB at N = 64, 8 taps, 5 dB, four interferer tones
    * - Bit-exactness
      - every beat
      - every packet of the 98 runs matches the model
      -
 
-The interference figure was missed on that RTL. The other point above the
-limit is N = 512 at 10 dB with four tones (+1.02 dB, where the
-double-precision model gives +0.65 dB). At N = 64 and 0 dB the double-precision model degrades by the
-same +1.12 dB, so that loss comes from the algorithm at the reset ``BETA``.
-Four interferer tones inflate sigma2 in the first iteration, which is the
-limit on ``BETA`` that the review table describes. The clean runs at N = 512
-excise about one tone per link at 0 to 10 dB and none from 25 dB on.
+Every interferer tone was flagged by the detector and no other tone. Before
+the detector, with excision alone, the same run missed the interference
+figure at 2 of 56 points: +1.12 dB at N = 64, 0 dB and four tones, where the
+double-precision model degrades by the same amount, and +1.02 dB at N = 512,
+10 dB and four tones. Four interferer tones inflate sigma2 in the first
+iteration, which is the limit on ``BETA`` that the review table describes.
+The clean runs at N = 512 excise about one tone per link at 0 to 10 dB and none from 25 dB on.
 
-With the jammed-tone detector in the RTL, ``make accept
-ACCEPT_ARGS=--interference-only`` (70 runs, the 56 interference points and
-their 14 clean 8-tap runs, registers at reset but ``N_LOG``, so ``GAMMA`` is
-12) gave the figures below in 565 s on two cores. The full run and the
-``--faded`` run have not been made on this RTL.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Limit
-     - Result
-     - Worst point
-   * - Interference
-     - 1 dB
-     - met at all 56 points
-     - +0.77 dB at N = 64, 5 dB, four interferer tones
-   * - Accuracy, 8-tap points only
-     - 0.5 dB
-     - met at all 14 points
-     - +0.16 dB at N = 64, 30 dB
-   * - Tap count, 8-tap points at 10 dB and above
-     - 95%
-     - met, 2,077 of 2,080 links agree (99.9%)
-     - 99.5% at N = 64, 10 dB
-   * - Detector flags
-     - not a requirement
-     - every interferer tone flagged on every antenna, no other tone
-       flagged, header counts equal to the model's flags at every point
-     -
-   * - Bit-exactness
-     - every beat
-     - every packet of the 70 runs matches the model
-     -
+The ``--faded`` run has not been made on the RTL with the detector.
 
 Coverage
 --------

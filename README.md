@@ -207,7 +207,7 @@ requirements' own figures.
 | Transform engine latency, first word in to first word out | 2 N/8 + 32 | 33, 53, 86 and 151 cycles at N = 64, 128, 256 and 512 | `make test` (`tb_xform`) |
 | Accuracy, RTL NMSE against the double-precision model, 0 to 30 dB, 5/8/12 taps, N = 64 and 512, 208 channels per point | within 0.5 dB | met: largest difference +0.29 dB at all 42 points | `make accept` |
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
-| Interference, 20 dB interferer on 1 to 4 tones, excision and detector at reset | at most 1 dB worse | met at all 56 points, worst +0.77 dB (N = 64, 5 dB, four tones); every interferer tone flagged and no other tone | `make accept` |
+| Interference, 20 dB interferer on 1 to 4 tones, excision and detector at reset | at most 1 dB worse | met at all 56 points, worst +0.77 dB (N = 64, 8 taps, 5 dB, four tones); every interferer tone flagged and no other tone | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
 | Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at N = 64 (job acceptance on both channels, feed gap and block order, excision gap and order), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 32 proofs and the bounded run pass in 9 min 1 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order with their tags, latency 2 N/8 + 32), every N, each stage and the reorder buffer against its model and the engine with the models | proved, unbounded | first word exactly 33, 53, 86 and 151 cycles after the first input word at N = 64, 128, 256 and 512 | `make formal` (`tce_xform_stages`, `tce_xform_reorder`, `tce_xform_chain_n64` to `tce_xform_chain_n512`) |
@@ -217,7 +217,7 @@ requirements' own figures.
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 221,768 cells, of which the detector 143,720, worst setup slack +314.8 ps before placement | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the RTL before the detector | `make netlist` (top-level case) |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the RTL before the detector | `make netlist` (reset check) |
-| Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.2% of branches, 65 of 65 cover points | `make coverage` |
+| Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.2% of branches, 71 of 71 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants`, `make equiv` |
 
 The latency is counted from the input TLAST handshake to the first cycle in
@@ -227,7 +227,7 @@ becomes READY and bounds the time to the last estimate word written.
 The acceptance runs of `make accept` use 4x4 with four training symbols and
 three iterations, CP = N/4, the standard tone map and training drawn per
 point. Every other register keeps its reset value: PRECURSOR 0, LMIN 1,
-OUT_SCALE 0, BETA 6.0 (0x0600), LONG_RATIO 24, SIGMA2_FLOOR 0 and the
+OUT_SCALE 0, BETA 6.0 (0x0600), GAMMA 12, LONG_RATIO 24, SIGMA2_FLOOR 0 and the
 Hadamard COVER, so only N_LOG differs from reset. The runs with and without
 the interferer use the same settings. The command prints the register words
 of every run, checks that they agree, and lists the tones excised per link on
@@ -387,12 +387,6 @@ feature or check not yet built.
   bank select to the GAMMA * Pkept product. The whole-block figures of
   `make synth` and the netlist checks of `make netlist` are those of the RTL
   before the detector and must be measured again.
-- The full acceptance run (`make accept`) has not been made on the RTL with
-  the jammed-tone detector, so its accuracy and tap-count figures and the
-  bit-exact check of its 98 runs are those of the RTL before the detector.
-  With the detector, only the 56 interference points and their clean 8-tap
-  runs were made (`make accept ACCEPT_ARGS=--interference-only`), and the
-  `--faded` run has not been made on the RTL.
 - Layout does not cover the own logic of `tce_xform` (input stage, tag
   queue, size register and stage bypass), because the engine does not fit
   one run and a one-lane wrapper of it would keep every lane.
