@@ -35,7 +35,7 @@ need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 
 .PHONY: ci lint elab test coverage coverage-report model accept mutants mutants-ci mutants-draw equiv
 .PHONY: synth pnr netlist formal clean
-.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(PROOFS))
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(PROOFS)) lint-header
 
 # Lint, elaboration and the proofs are single-threaded, so they share the JOBS
 # slots, and each target's output is printed whole when it ends
@@ -47,7 +47,12 @@ ci:
 	@$(MAKE) coverage-report
 
 # Lint
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-header
+
+lint-header:
+	@$(call need_tool,gcc)
+	@gcc -std=c99 -Wall -Wextra -pedantic -Werror -fsyntax-only -x c sw/tce_regs.h
+	@echo "lint header: sw/tce_regs.h compiles clean as C99"
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@$(call need_tool,verilator)
