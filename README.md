@@ -243,8 +243,9 @@ estimate before placement, with no wires and no clock tree.
 
 The whole block synthesizes to 666,918 cells (`make synth`), far more than
 one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
-most of a run's memory, 0.4 to 0.9 GB per 1,000 cells in the runs below,
-and its time grows with the cell count.
+most of a run's memory, about 3.5 GB plus 0.2 GB per 1,000 cells in the
+runs below (1.2 GB for 546 cells, 10.4 GB for 33,075), and its time grows
+with the cell count.
 `make pnr UNIT=...` therefore lays out one unit, one submodule or one
 layout wrapper per run. A unit of up to about 40,000 cells is laid out whole.
 A larger unit is laid out as its submodules. Where a unit or a submodule
