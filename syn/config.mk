@@ -8,6 +8,7 @@ ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 # Layout wrappers in syn/ and the file list of the unit they draw on
 RUN_LIST_tce_layout_rotate = rtl/tce_xform.f
 RUN_LIST_tce_layout_sdf = rtl/tce_xform.f
+RUN_LIST_tce_layout_cross = rtl/tce_xform.f
 RUN_LIST_tce_layout_tapdet = rtl/tce_tapdet.f
 RUN_LIST_tce_layout_ingest = rtl/tce_ingest.f
 RUN_LIST_tce_layout_refill = rtl/tce_refill.f
