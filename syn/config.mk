@@ -12,6 +12,12 @@ RUN_LIST_tce_layout_cross = rtl/tce_xform.f
 RUN_LIST_tce_layout_tapdet = rtl/tce_tapdet.f
 RUN_LIST_tce_layout_ingest = rtl/tce_ingest.f
 RUN_LIST_tce_layout_refill = rtl/tce_refill.f
+RUN_LIST_tce_layout_xform = rtl/tce_xform.f
+
+# Files that a run reads in place of files of its list
+RUN_DROP_tce_layout_xform = rtl/tce_xform_sdf.sv rtl/tce_xform_rotate.sv rtl/tce_xform_cross.sv \
+	rtl/tce_xform_reorder.sv
+RUN_ADD_tce_layout_xform = syn/tce_layout_xform_stand_ins.sv
 
 WRAPPER := $(wildcard $(SYN_DIR)/$(UNIT).sv)
 
@@ -41,7 +47,10 @@ else
   SHARED_FILES := $(addprefix $(REPO_DIR)/,rtl/tce_pkg.sv rtl/tce_ram_sp.sv rtl/tce_rf_2p.sv)
 endif
 
-export VERILOG_FILES = $(SHARED_FILES) $(foreach list,$(UNIT_LISTS),$(call expand_list,$(list))) $(WRAPPER)
+export VERILOG_FILES = $(SHARED_FILES) \
+	$(filter-out $(addprefix $(REPO_DIR)/,$(RUN_DROP_$(UNIT))), \
+	$(foreach list,$(UNIT_LISTS),$(call expand_list,$(list)))) \
+	$(addprefix $(REPO_DIR)/,$(RUN_ADD_$(UNIT))) $(WRAPPER)
 export VERILOG_DEFINES = -DSYNTHESIS
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
