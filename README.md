@@ -268,7 +268,7 @@ the other runs keep the hierarchy.
 | tce_ingest | 221,768, of which `tce_ingest_detect` 143,720 | `tce_ingest_ls` 28,273, `tce_layout_ingest` 54,942 | antennas 1 to 3 of the beat rotation, gathering and saturation checks, and lanes 0 to 6 of the detector's scan (squares, tone powers and per-tone products) |
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
 | tce_refill | 107,514 | `tce_refill_interp` 48,058, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register |
-| tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_xform_cross` 41,213, `tce_xform_reorder` 13,217 and 8 macros | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and the engine's own logic (input stage, tag queue, size register and the stage bypass for smaller N) |
+| tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_layout_cross` 9,800, `tce_xform_reorder` 13,217 and 8 macros, `tce_layout_xform` 15,171 | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and output lanes 0 to 6 of the cross-lane butterfly |
 | tce_tapdet | 59,692 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 30,786 | tap lanes 0 to 5 (their squares, pair sums and three-tap energies) |
 | tce_seq | 26,195 | `tce_seq` | nothing |
 | tce_out | 19,406 | `tce_out` | nothing |
@@ -281,6 +281,19 @@ The wrappers are these:
 - `tce_layout_rotate` keeps lane 7 of the lane twiddle and of the cross-lane
   twiddle, with its table and its three register stages. Each twiddle stage
   is eight identical lanes of four multipliers, 73,000 and 77,000 cells.
+- `tce_layout_cross` drives all eight input lanes of the cross-lane
+  butterfly and observes output lane 7. Its cone holds the span-8
+  differences of all four lane pairs, the W8 rotations of lanes 4 to 7 (both
+  constant multiplies among them), the span-4 differences into lanes 6 and
+  7, the -j turn of lane 7, the span-2 difference and the conjugate, at full
+  width and with every register stage. The outputs of lanes 0 to 6 are
+  copies of the same adders. The whole submodule is 41,213 cells.
+- `tce_layout_xform` lays out the engine's own logic on all eight lanes
+  (size register, input stage, tag queue and stage bypass) from its RTL,
+  with layout stand-ins in place of its four stage modules. A stand-in has
+  its stage's module name and ports, samples every input bit and drives
+  every output bit from a register, and `syn/config.mk` swaps it into the
+  run's file list. The stages themselves are laid out by the runs above.
 - `tce_layout_tapdet` keeps tap lanes 6 and 7 of the tap detector. The pair
   and neighbour sums of those lanes remain real adders, and the block
   accumulators, threshold, decision and both noise submodules are whole.
@@ -337,7 +350,8 @@ one a run had reached when the figures above were written.
 | `tce_mem` | 25,782 | stopped in placement to free memory for the other runs |
 | `tce_ingest_ls` | 28,273 | not started |
 | `tce_csr` | 37,708 | not started |
-| `tce_xform_cross` | 41,213 | stopped in detailed routing at 10 GB to free memory for the other runs |
+| `tce_layout_cross` | 9,800 | not started |
+| `tce_layout_xform` | 15,171 | not started |
 | `tce_layout_ingest` | 54,942 | not started |
 | `tce_layout_refill` | 24,141 | not started |
 | `tce_layout_tapdet` | 30,786 | not started |
@@ -346,15 +360,17 @@ one a run had reached when the figures above were written.
 What `make pnr` does not cover:
 
 - The lanes that the wrappers tie off: lanes 0 to 6 of the engine's
-  delay-feedback and twiddle stages, antennas 1 to 3 of the tone input's
-  beat path, tap lanes 0 to 5 of the tap detector, and lanes 0 to 6 of the
+  delay-feedback and twiddle stages, output lanes 0 to 6 of the cross-lane
+  butterfly, antennas 1 to 3 of the tone input's beat path, tap lanes 0 to
+  5 of the tap detector, and lanes 0 to 6 of the
   feeder's own refill feed and engine input register. Each is a copy of a
   lane that is laid out.
-- The own logic of `tce_xform` (input stage, tag queue, size register and
-  the stage bypass for smaller N). The engine is too large to lay out whole.
-  A one-lane wrapper of it would not be smaller, because every output lane
-  depends on every lane through the cross-lane butterfly, and synthesis
-  cannot see that a tied-off lane's delay-line macros read zero.
+- Paths that cross a stage port of `tce_xform` as one path. The engine's
+  own logic is timed up to and from the stand-in registers at the stage
+  ports, and each stage against the port delays of `syn/constraint.sdc`.
+  The reorder buffer's block start and busy outputs are combinational in the
+  RTL but registers in its stand-in, so the tag queue's pop and the engine's
+  idle output are timed from a register.
 - The paths between units. `tce_top` has no logic of its own, but every
   unit is timed alone against the port delays of `syn/constraint.sdc`, so a
   path that leaves one unit and enters another is not timed end to end.
@@ -388,9 +404,6 @@ feature or check not yet built.
   bank select to the GAMMA * Pkept product. The whole-block figures of
   `make synth` and the netlist checks of `make netlist` are those of the RTL
   before the detector and must be measured again.
-- Layout does not cover the own logic of `tce_xform` (input stage, tag
-  queue, size register and stage bypass), because the engine does not fit
-  one run and a one-lane wrapper of it would keep every lane.
 - Paths between units are timed only against each unit's port delays, not
   end to end, because the whole block is never laid out as one.
 - An interferer at the edge of the used band costs more than 1 dB even
