@@ -227,6 +227,14 @@ The other keys belong to the generator.
      - configurations, tone maps and training drawn from the seed, one
        packet each. With ``jammed`` each packet also draws ``GAMMA``,
        ``BETA``, interferers and erasures.
+   * - ``random_mix``
+     - ``count``, ``n_log``, ``idle_limits``
+     - ``count`` events drawn from the seed and sent back to back: clean
+       packets, aborts of every cause with a random position and tail,
+       packets left open, stray beats, single-beat claims, idle gaps,
+       applied formats (``IDLE_LIMIT`` drawn from ``idle_limits``, and now
+       and then a precursor beyond the prefix) and sink speeds, stopped
+       included
    * - ``stray``
      - ``count``, ``tlast``, ``write_with`` (``addr``, ``data``, ``strb``,
        ``offset``)
@@ -352,14 +360,20 @@ exercise.
        of a start of packet and one or two edges away
    * - Reset
      - ``reset_alone``, ``reset_mid_traffic``,
-       ``reset_mid_traffic_registers``, ``reset_during_apb``
+       ``reset_mid_traffic_registers``, ``reset_during_apb``,
+       ``reset_ingest_tail``
      - one- to eight-cycle resets alone and in every bank state, each
        followed in the first cycle by an APB access or a start of packet,
-       every register back at its reset value, and a reset during an APB
-       write
+       every register back at its reset value, a reset during an APB
+       write, and resets on every edge from a packet's last beat to past
+       its queue edge and right after a claim, followed by the rest of the
+       packet as stray beats
    * - Random traffic
-     - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``
-     - random formats, maps and training, with and without sink stalls
+     - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``,
+       ``random_mix``, ``random_mix_no_excision``, ``random_mix_one_bank``
+     - random formats, maps and training, with and without sink stalls,
+       and random mixes of packets, aborts, drops, stray beats, idle gaps
+       and applies on every build
    * - Jammed-tone detector
      - ``detect_worked_example``, ``detect_equal_taps``,
        ``detect_gamma_zero``, ``detect_gamma_shadow``,

@@ -812,6 +812,103 @@ class Generator:
             self.op_packet(packet)
             self.collect()
 
+    def op_random_mix(self, step):
+        """Packets, aborts, truncations, stray beats, idle gaps and applies, drawn at random.
+
+        Each event follows the one before it with no gap, so a start of
+        packet meets the tail of the packet before it, its abort, the
+        pipeline of its last words or another bank's output. A packet left
+        open is truncated by the next start of packet or aborted by
+        `IDLE_LIMIT`, and a format with a precursor beyond the prefix aborts
+        the packets that start under it with STREAMS. The sink changes speed
+        between events, and while it is stopped a packet that finds both
+        banks held is dropped.
+        """
+        idle_limits = step.get("idle_limits", [0, 40])
+        kinds = ["clean", "clean", "clean", "abort", "abort", "cut", "stray", "gap_claim",
+                 "config", "idle", "sink", "stall"]
+        causes = ["TONE_GAP", "TONE_DUP", "EARLY_LAST", "MISSING_LAST"]
+        self.op_config(self._random_format(step, int(self.rng.choice(idle_limits))))
+        for index in range(step["count"]):
+            kind = str(self.rng.choice(kinds))
+            block = self.block
+            open_packet = block.in_packet is not None
+            margin = block.idle_margin()
+            label = "mix %d" % index
+            if kind == "config":
+                if open_packet and margin is not None:
+                    continue
+                self.op_config(self._random_format(step, int(self.rng.choice(idle_limits))))
+            elif kind == "sink":
+                self.op_sink(dict(percent=int(self.rng.choice([100, 100, 70, 35]))))
+            elif kind == "stall":
+                # a stopped sink holds every bank it gets, so the next packets are dropped
+                if self.sink == 0 or open_packet:
+                    continue
+                self.wait_out()
+                self.op_sink(dict(percent=0))
+            elif kind == "stray":
+                self.op_stray(dict(count=int(self.rng.integers(1, 4)),
+                                   tlast=int(self.rng.integers(0, 2))))
+            elif kind == "gap_claim":
+                conflict = block_model.config_from_registers(block.active).conflict()
+                if conflict or all(b is not None for b in block.banks) and not open_packet:
+                    continue
+                self.op_gap_claims(dict(count=1))
+            elif kind == "idle":
+                cycles = int(self.rng.integers(1, 80))
+                if margin is not None and abs(cycles - margin) < IDLE_GUARD:
+                    cycles = margin + IDLE_GUARD
+                self.idle(cycles)
+            else:
+                packet = dict(op="packet", label=label,
+                              channel=dict(taps=int(self.rng.choice([5, 8, 12]))),
+                              snr_db=float(self.rng.uniform(10, 30)))
+                cfg = block_model.config_from_registers(block.active)
+                beats_total = cfg.nsym * cfg.size // 2
+                if kind == "abort":
+                    cause = str(self.rng.choice(causes))
+                    low = 1 if cause == "TONE_DUP" else 0
+                    high = beats_total - 1 if cause == "EARLY_LAST" else beats_total
+                    at = int(self.rng.integers(low, high)) if cause != "MISSING_LAST" else "last"
+                    tail = self.rng.choice(["none", "rest", "count"])
+                    tail = int(self.rng.integers(0, 6)) if tail == "count" else str(tail)
+                    packet["abort"] = dict(cause=cause, at=at, tail=tail,
+                                           step=int(self.rng.choice([2, 4, 64])))
+                elif kind == "cut":
+                    packet["cut"] = int(self.rng.integers(1, beats_total))
+                if kind != "abort" and self.rng.random() < 0.3:
+                    limit = block_model.config_from_registers(block.active).idle_limit
+                    longest = limit - IDLE_GUARD - 1 if limit else 30
+                    if longest >= 1:
+                        packet["gaps"] = [dict(after=int(self.rng.integers(0, beats_total - 1)),
+                                               cycles=int(self.rng.integers(1, longest + 1)))]
+                self.op_packet(packet)
+            self.collect()
+
+        # close an open packet, then let every packet leave
+        if self.block.in_packet is not None:
+            if block_model.config_from_registers(self.block.active).conflict():
+                self.op_packet(dict(op="packet", cut=1, label="truncates and conflicts"))
+            else:
+                self.op_gap_claims(dict(count=1))
+        if self.sink == 0:
+            self.op_sink(dict(percent=100))
+
+    def _random_format(self, step, idle_limit):
+        n_log = int(self.rng.choice(step.get("n_log", [0, 1])))
+        nsym = int(self.rng.integers(1, 5))
+        nss = int(self.rng.integers(1, nsym + 1))
+        cover = 0x6CA0 if nsym != 3 else self._cover3(nss)
+
+        # now and then a precursor beyond the prefix, so that packets abort with STREAMS
+        precursor = 100 if self.rng.random() < 0.1 else int(self.rng.integers(0, 4))
+        return dict(op="config", n_log=n_log, cp_eighth=int(self.rng.integers(0, 2)),
+                    nrx=int(self.rng.integers(1, 5)), nss=nss, nsym=nsym,
+                    niter=int(self.rng.integers(1, 5)), cover=cover, tone_map="random",
+                    density=float(self.rng.uniform(0.3, 1.0)), training="random",
+                    lmin=int(self.rng.integers(1, 5)), precursor=precursor, idle_limit=idle_limit)
+
     def _jam(self, packet, size, nsym):
         """Interferers on random tones and antennas, and some erasures."""
         interferers = []
