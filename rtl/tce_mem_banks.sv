@@ -77,6 +77,7 @@ module tce_mem_banks
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
+        newest_r <= '0;
       end else if (i_claim) begin
         newest_r <= i_claim_bank;
       end
