@@ -10,7 +10,9 @@ RUN_LIST_tce_layout_rotate = rtl/tce_xform.f
 RUN_LIST_tce_layout_sdf = rtl/tce_xform.f
 RUN_LIST_tce_layout_tapdet = rtl/tce_tapdet.f
 RUN_LIST_tce_layout_ingest = rtl/tce_ingest.f
+RUN_LIST_tce_layout_detect = rtl/tce_ingest.f
 RUN_LIST_tce_layout_refill = rtl/tce_refill.f
+RUN_LIST_tce_layout_interp = rtl/tce_refill.f
 
 WRAPPER := $(wildcard $(SYN_DIR)/$(UNIT).sv)
 

@@ -1,19 +1,17 @@
-// Layout of the tone input with one of its four antennas and one LS lane
+// Layout of the tone input with one of its four antennas and no raw reads
 //
 // The samples of antenna 0 are driven and those of antennas 1 to 3 are tied
-// to zero, and lane 7 of each raw plane read is driven with the other seven
-// tied to zero. Synthesis then removes the other antennas' rotation, gather
-// and saturation logic, seven of the eight despreading lanes and most of the
-// detector's squares of the scanned words. The beat checks, the packet state,
-// the tone-map and training lookups, the erasure record, the bank records, the
-// least-squares read control, the scan sequencer, the censored means and the
-// flag file are whole.
+// to zero. Every raw plane read is tied to zero, so synthesis removes the
+// least-squares despreading, which tce_ingest_ls lays out whole, and the
+// detector's per-lane scan arithmetic, which tce_layout_detect lays out with
+// two lanes. The beat checks, the packet state, the tone-map and training
+// lookups, the erasure record, the bank records with their power sums, the
+// least-squares read control and the scan sequencer are whole.
 module tce_layout_ingest
   import tce_pkg::*;
 #(
     parameter int NUM_BANKS = 2,
-    parameter int ANTENNA_W = S_TDATA_W / NRX_MAX,
-    parameter int LANE = LANES - 1
+    parameter int ANTENNA_W = S_TDATA_W / NRX_MAX
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,17 +41,15 @@ module tce_layout_ingest
     output logic      [7:0] o_raw_addr,
     output raw_word_t       o_raw_wdata,
 
-    input  bank_t                i_process_bank,
-    output logic                 o_raw_re,
-    output logic  [         7:0] o_raw_raddr,
-    input  raw_t  [NSYM_MAX-1:0] i_raw_rdata,
+    input  bank_t       i_process_bank,
+    output logic        o_raw_re,
+    output logic  [7:0] o_raw_raddr,
 
     input  logic                  i_ls_req,
     input  logic     [ ANT_W-1:0] i_ls_ant,
     input  logic     [       1:0] i_ls_stream,
     input  logic     [WORD_W-1:0] i_ls_group,
     output logic                  o_ls_valid,
-    output ls_cplx_t              o_ls_value,
     output logic     [ LANES-1:0] o_ls_known,
 
     output ingest_meta_t [NUM_BANKS-1:0] o_meta,
@@ -68,18 +64,13 @@ module tce_layout_ingest
     output logic   o_stray
 );
 
-  logic      [S_TDATA_W-1:0] tdata;
-  raw_word_t [ NSYM_MAX-1:0] raw_rdata;
-  ls_word_t                  ls_value;
+  logic [S_TDATA_W-1:0] tdata;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  ls_word_t ls_value;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign tdata = S_TDATA_W'(i_s_axis_tdata);
-
-  always_comb begin
-    raw_rdata = '0;
-    for (int plane = 0; plane < NSYM_MAX; plane++) begin
-      raw_rdata[plane][LANE] = i_raw_rdata[plane];
-    end
-  end
 
   tce_ingest #(
       .NUM_BANKS(NUM_BANKS)
@@ -110,7 +101,7 @@ module tce_layout_ingest
       .i_process_bank (i_process_bank),
       .o_raw_re       (o_raw_re),
       .o_raw_raddr    (o_raw_raddr),
-      .i_raw_rdata    (raw_rdata),
+      .i_raw_rdata    ('0),
       .i_ls_req       (i_ls_req),
       .i_ls_ant       (i_ls_ant),
       .i_ls_stream    (i_ls_stream),
@@ -127,7 +118,5 @@ module tce_layout_ingest
       .o_cause        (o_cause),
       .o_stray        (o_stray)
   );
-
-  assign o_ls_value = ls_value[LANE];
 
 endmodule
