@@ -1,25 +1,25 @@
-// Layout of the jammed-tone detector with the samples of two lanes
+// Layout of the jammed-tone detector with the samples of one lane
 //
-// Each middle tone is tested against neighbours four to seven tones away on
-// both sides, and those eight neighbours fall on all eight lanes, so no lane
-// can be laid out with its neighbour sums alone. We drive the samples of lanes
-// 3 and 7, which sit four tones apart, so each of the two is one neighbour of
-// the other on each side. Both lanes keep their squares, pair and tone powers,
-// censor product, window entries, near sum, three products and compare at full
-// width. The unknown flags of every lane are driven, so the kept and known
-// bits, the neighbour counts and the per-antenna results are whole, as are the
-// scan sequencer, the censored means and the GAMMA products.
+// The samples of lane 7 are driven and those of lanes 0 to 6 are tied to
+// zero, so synthesis removes seven of the eight lanes of squares, pair and
+// tone powers, censor products and test products. The unknown flags of every
+// lane are driven, because the kept and known bits are cheap and feed the
+// neighbour counts, the flag file and the per-antenna results. Lane 7 keeps
+// its squares, powers, censor product, kept test, window entries, mean and
+// local products and the final compare at full width. The scan sequencer,
+// the censoring limits, the kept sums, the GAMMA products, the flag file and
+// the results are whole.
 //
-// Left out are the squares, powers, censor products and back ends of lanes 0
-// to 2 and 4 to 6, the flag file columns of those lanes, and the adders of
-// the four-tone sums, each of which has a single driven term here.
+// The neighbour power sums of lane 7 are left out. The eight neighbours of a
+// middle tone, four to seven tones away on either side, fall on the other
+// seven lanes, so with one lane driven the four-tone sums, the near sum and
+// the GAMMA product of the near sum are zero and the compare is against zero.
 module tce_layout_detect
   import tce_pkg::*;
 #(
     parameter int SAMPLE_SUM_W = 35,
     parameter int SAMPLE_COUNT_W = 12,
-    parameter int FIRST_LANE = LANES / 2 - 1,
-    parameter int SECOND_LANE = LANES - 1
+    parameter int LANE = LANES - 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -36,10 +36,10 @@ module tce_layout_detect
     input logic [NRX_MAX-1:0][SAMPLE_COUNT_W-1:0] i_sample_count,
     input logic [NRX_MAX-1:0][       COUNT_W-1:0] i_known_count,
 
-    output logic                                 o_raw_re,
-    output logic [         7:0]                  o_raw_raddr,
-    input  raw_t [NSYM_MAX-1:0][            1:0] i_raw_samples,
-    input  logic [NSYM_MAX-1:0][      LANES-1:0] i_raw_unknown,
+    output logic                           o_raw_re,
+    output logic [         7:0]            o_raw_raddr,
+    input  raw_t [NSYM_MAX-1:0]            i_raw_rdata,
+    input  logic [NSYM_MAX-1:0][LANES-2:0] i_raw_unknown,
 
     input  logic              i_ls_req,
     input  logic [WORD_W-1:0] i_ls_group,
@@ -53,13 +53,10 @@ module tce_layout_detect
   always_comb begin
     raw_rdata = '0;
     for (int plane = 0; plane < NSYM_MAX; plane++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        raw_rdata[plane][lane].unknown = i_raw_unknown[plane][lane];
+      for (int lane = 0; lane < LANES - 1; lane++) begin
+        raw_rdata[plane][lane+int'(lane>=LANE)].unknown = i_raw_unknown[plane][lane];
       end
-      raw_rdata[plane][FIRST_LANE]  = i_raw_samples[plane][0];
-      raw_rdata[plane][SECOND_LANE] = i_raw_samples[plane][1];
-      raw_rdata[plane][FIRST_LANE].unknown  = i_raw_unknown[plane][FIRST_LANE];
-      raw_rdata[plane][SECOND_LANE].unknown = i_raw_unknown[plane][SECOND_LANE];
+      raw_rdata[plane][LANE] = i_raw_rdata[plane];
     end
   end
 
@@ -87,13 +84,5 @@ module tce_layout_detect
       .o_ls_flagged   (o_ls_flagged),
       .o_result       (o_result)
   );
-
-  // Assertions
-`ifndef SYNTHESIS
-  initial begin
-    assert (SECOND_LANE - FIRST_LANE == LANES / 2)
-    else $error("tce_layout_detect: the two lanes must be four tones apart");
-  end
-`endif
 
 endmodule

@@ -45,12 +45,12 @@ module tce_layout_ingest
     output logic        o_raw_re,
     output logic  [7:0] o_raw_raddr,
 
-    input  logic                  i_ls_req,
-    input  logic     [ ANT_W-1:0] i_ls_ant,
-    input  logic     [       1:0] i_ls_stream,
-    input  logic     [WORD_W-1:0] i_ls_group,
-    output logic                  o_ls_valid,
-    output logic     [ LANES-1:0] o_ls_known,
+    input  logic              i_ls_req,
+    input  logic [ ANT_W-1:0] i_ls_ant,
+    input  logic [       1:0] i_ls_stream,
+    input  logic [WORD_W-1:0] i_ls_group,
+    output logic              o_ls_valid,
+    output logic [ LANES-1:0] o_ls_known,
 
     output ingest_meta_t [NUM_BANKS-1:0] o_meta,
 
