@@ -6,16 +6,18 @@
 // detector's scan arithmetic, which tce_layout_detect lays out with one lane
 // of samples. The beat checks, the packet state, the tone-map and training
 // lookups, the erasure record, the bank records, the least-squares read
-// control and the scan sequencer are whole. The power sums of antenna 0 are
-// observed at two extra outputs, because the censoring test that reads them
-// is removed with the raw reads.
+// control and the scan sequencer are whole.
+//
+// The sample powers and power sums of antenna 0 are removed as well, because
+// only the detector's censoring test reads them and that test is constant
+// with no raw reads. A wrapper cannot observe them, since the flow keeps the
+// hierarchy while it reads the design and so rejects a hierarchical reference
+// into the unit.
 module tce_layout_ingest
   import tce_pkg::*;
 #(
     parameter int NUM_BANKS = 2,
-    parameter int ANTENNA_W = S_TDATA_W / NRX_MAX,
-    parameter int SAMPLE_SUM_W = 35,
-    parameter int SAMPLE_COUNT_W = 12
+    parameter int ANTENNA_W = S_TDATA_W / NRX_MAX
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -65,10 +67,7 @@ module tce_layout_ingest
 
     output logic   o_cause_valid,
     output cause_e o_cause,
-    output logic   o_stray,
-
-    output logic [  SAMPLE_SUM_W-1:0] o_sample_sum,
-    output logic [SAMPLE_COUNT_W-1:0] o_sample_count
+    output logic   o_stray
 );
 
   logic [S_TDATA_W-1:0] tdata;
@@ -125,11 +124,5 @@ module tce_layout_ingest
       .o_cause        (o_cause),
       .o_stray        (o_stray)
   );
-
-  // Power sums of antenna 0 in the PROCESS bank
-  // Only the detector's censoring reads them, and with no raw reads its test
-  // is constant, so we observe them here through a hierarchical reference.
-  assign o_sample_sum   = u_ingest.g_detect.sample_sum_r[i_process_bank][0];
-  assign o_sample_count = u_ingest.g_detect.sample_count_r[i_process_bank][0];
 
 endmodule
