@@ -3,12 +3,12 @@
 // The samples of lane 7 are driven and those of lanes 0 to 6 are tied to
 // zero, so synthesis removes seven of the eight lanes of squares, pair and
 // tone powers, censor products and test products. The unknown flags of every
-// lane are driven, because the kept and known bits are cheap and feed the
-// neighbour counts, the flag file and the per-antenna results. Lane 7 keeps
-// its squares, powers, censor product, kept test, window entries, mean and
-// local products and the final compare at full width. The scan sequencer,
-// the censoring limits, the kept sums, the GAMMA products, the flag file and
-// the results are whole.
+// lane are driven, because the kept and known bits cost little and feed the
+// neighbour counts and the per-antenna results. Lane 7 keeps its squares,
+// powers, censor product, kept test, window entries, mean and local products
+// and the final compare at full width. The scan sequencer, the censoring
+// limits, the kept sums, the GAMMA products, the flag file (whose columns 0
+// to 6 are only ever written with zeros) and the results are whole.
 //
 // The neighbour power sums of lane 7 are left out. The eight neighbours of a
 // middle tone, four to seven tones away on either side, fall on the other
