@@ -11,7 +11,9 @@ RUN_LIST_tce_layout_sdf = rtl/tce_xform.f
 RUN_LIST_tce_layout_cross = rtl/tce_xform.f
 RUN_LIST_tce_layout_tapdet = rtl/tce_tapdet.f
 RUN_LIST_tce_layout_ingest = rtl/tce_ingest.f
+RUN_LIST_tce_layout_detect = rtl/tce_ingest.f
 RUN_LIST_tce_layout_refill = rtl/tce_refill.f
+RUN_LIST_tce_layout_interp = rtl/tce_refill.f
 RUN_LIST_tce_layout_xform = rtl/tce_xform.f
 
 # Files that a run reads in place of files of its list
