@@ -1,18 +1,16 @@
-// Layout of the tone input with one of its four antennas and no raw reads
+// Layout of the tone input with one antenna and a constant raw read
 //
 // The samples of antenna 0 are driven and those of antennas 1 to 3 are tied
-// to zero. Every raw plane read is tied to zero, so synthesis removes the
-// least-squares despreading, which tce_ingest_ls lays out whole, and the
-// detector's scan arithmetic, which tce_layout_detect lays out with one lane
-// of samples. The beat checks, the packet state, the tone-map and training
-// lookups, the erasure record, the bank records, the least-squares read
-// control and the scan sequencer are whole.
-//
-// The sample powers and power sums of antenna 0 are removed as well, because
-// only the detector's censoring test reads them and that test is constant
-// with no raw reads. A wrapper cannot observe them, since the flow keeps the
-// hierarchy while it reads the design and so rejects a hierarchical reference
-// into the unit.
+// to zero. The raw plane reads return a constant, 1 in lane 7 of every
+// symbol and 0 elsewhere, so synthesis removes the least-squares despreading,
+// which tce_ingest_ls lays out whole, and the detector's squares and per-lane
+// products, which tce_layout_detect lays out with one lane of samples. We tie
+// lane 7 to 1 rather than 0 because the detector's censoring test then still
+// compares a tone power against Psum and Nsamp, which keeps the sample powers
+// and power sums of antenna 0 in the run. The beat checks, the packet state,
+// the tone-map and training lookups, the erasure record, the bank records,
+// the least-squares read control, the scan sequencer, the censoring limits,
+// the kept sums and their GAMMA products are whole.
 module tce_layout_ingest
   import tce_pkg::*;
 #(
@@ -70,13 +68,23 @@ module tce_layout_ingest
     output logic   o_stray
 );
 
+  localparam raw_t RAW_TIE = '{unknown: 1'b0, q: '0, i: RAW_W'(1)};
+
   logic [S_TDATA_W-1:0] tdata;
+  raw_word_t [NSYM_MAX-1:0] raw_rdata;
 
   /* verilator lint_off UNUSEDSIGNAL */
   ls_word_t ls_value;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign tdata = S_TDATA_W'(i_s_axis_tdata);
+
+  always_comb begin
+    raw_rdata = '0;
+    for (int n = 0; n < NSYM_MAX; n++) begin
+      raw_rdata[n][LANES-1] = RAW_TIE;
+    end
+  end
 
   tce_ingest #(
       .NUM_BANKS(NUM_BANKS)
@@ -107,7 +115,7 @@ module tce_layout_ingest
       .i_process_bank (i_process_bank),
       .o_raw_re       (o_raw_re),
       .o_raw_raddr    (o_raw_raddr),
-      .i_raw_rdata    ('0),
+      .i_raw_rdata    (raw_rdata),
       .i_ls_req       (i_ls_req),
       .i_ls_ant       (i_ls_ant),
       .i_ls_stream    (i_ls_stream),
