@@ -265,9 +265,9 @@ the other runs keep the hierarchy.
 
 | Unit | Cells (`make synth UNIT=...`) | Runs of `make pnr UNIT=...`, cells | Left out of the runs |
 | --- | --- | --- | --- |
-| tce_ingest | 221,768, of which `tce_ingest_detect` 143,720 | `tce_ingest_ls` 28,273, `tce_layout_ingest` 54,942 | antennas 1 to 3 of the beat rotation, gathering and saturation checks, and lanes 0 to 6 of the detector's scan (squares, tone powers and per-tone products) |
+| tce_ingest | 221,768, of which `tce_ingest_detect` 143,720 | `tce_ingest_ls` 28,273, `tce_layout_ingest` 38,862, `tce_layout_detect` 25,863 | antennas 1 to 3 of the beat rotation, gathering, saturation checks and sample powers, lanes 0 to 6 of the detector's scan (squares, tone powers, censor and test products), and the detector's neighbour power sums (four-tone sums, near sums and their GAMMA products) |
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
-| tce_refill | 107,514 | `tce_refill_interp` 48,058, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register |
+| tce_refill | 107,514 | `tce_layout_interp` 17,862, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register, and output lanes 1 to 6 of the interpolating feed's neighbour selection and ramp arithmetic |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_layout_cross` 9,800, `tce_xform_reorder` 13,217 and 8 macros, `tce_layout_xform` 15,171 | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and output lanes 0 to 6 of the cross-lane butterfly |
 | tce_tapdet | 59,692 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 30,786 | tap lanes 0 to 5 (their squares, pair sums and three-tap energies) |
 | tce_seq | 26,195 | `tce_seq` | nothing |
@@ -302,12 +302,33 @@ The wrappers are these:
   queue, block order, feed scheduling, read sequencers, known flags,
   excision state and threshold are whole, so this run holds the unit's own
   logic, about 3,800 cells, which no submodule run has.
-- `tce_layout_ingest` keeps antenna 0 of the tone input and lane 7 of the
-  least-squares despreading. The beat checks, packet state, tone-map and
-  training lookups, erasure record, bank records and the start-of-packet
-  check (`tce_ingest_cover`, which is combinational and has no run of its
-  own) are whole. All eight despreading lanes are laid out by
-  `tce_ingest_ls`.
+- `tce_layout_ingest` keeps antenna 0 of the tone input, and its raw plane
+  reads return a constant, 1 in lane 7 of every symbol and 0 elsewhere.
+  Synthesis then removes the despreading datapath, which `tce_ingest_ls`
+  lays out whole, and the detector's squares and per-lane products. Lane 7
+  is tied to 1 rather than 0 so that the detector's censoring test still
+  compares a tone power against Psum and Nsamp, which keeps the sample
+  powers and power sums of antenna 0 in the run. The beat checks, packet
+  state, tone-map and training lookups, erasure record, bank records,
+  least-squares read control, the detector's scan sequencer, censoring
+  limits, kept sums and their GAMMA products, and the start-of-packet check
+  (`tce_ingest_cover`, which is combinational and has no run of its own) are
+  whole.
+- `tce_layout_detect` lays out the jammed-tone detector alone with the
+  samples of lane 7 and the unknown flags of all eight lanes. Lane 7 keeps
+  its squares, powers, censor product, window entries, mean and local
+  products and compare, and the scan sequencer, censoring limits, kept
+  sums, GAMMA products, flag file and per-antenna results are whole. The
+  neighbour power sums are left out, because the eight neighbours of a
+  middle tone lie on the other seven lanes. A run with the samples of lanes
+  3 and 7, which are neighbours of each other on both sides, keeps only one
+  adder of each near sum and is 42,639 cells.
+- `tce_layout_interp` keeps output lanes 0 and 7 of the interpolating feed.
+  Every input lane is driven, because a lane's previous and next known
+  tones are picked from all lanes of the window, so the window, carried and
+  first known tones, look-ahead search and wrap are whole. Lane 7 has the
+  longest search for its previous known tone and lane 0 for its next one.
+  The whole submodule is 48,058 cells.
 
 `syn/report.py` prints one row per run from the flow's reports. It fails on
 a missing report or section, on negative setup or hold slack at either
@@ -352,19 +373,26 @@ one a run had reached when the figures above were written.
 | `tce_csr` | 37,708 | not started |
 | `tce_layout_cross` | 9,800 | not started |
 | `tce_layout_xform` | 15,171 | not started |
-| `tce_layout_ingest` | 54,942 | not started |
+| `tce_layout_ingest` | 38,862 | not started |
+| `tce_layout_detect` | 25,863 | not started |
 | `tce_layout_refill` | 24,141 | not started |
 | `tce_layout_tapdet` | 30,786 | not started |
-| `tce_refill_interp` | 48,058 | not started |
+| `tce_layout_interp` | 17,862 | not started |
 
 What `make pnr` does not cover:
 
 - The lanes that the wrappers tie off: lanes 0 to 6 of the engine's
   delay-feedback and twiddle stages, output lanes 0 to 6 of the cross-lane
-  butterfly, antennas 1 to 3 of the tone input's beat path, tap lanes 0 to
-  5 of the tap detector, and lanes 0 to 6 of the
-  feeder's own refill feed and engine input register. Each is a copy of a
-  lane that is laid out.
+  butterfly, antennas 1 to 3 of the tone input's beat path, lanes 0 to 6 of
+  the detector's scan, tap lanes 0 to 5 of the tap detector, output lanes 1
+  to 6 of the interpolating feed, and lanes 0 to 6 of the feeder's own
+  refill feed and engine input register. Each is a copy of a lane that is
+  laid out.
+- The jammed-tone detector's neighbour power sums (four-tone sums, near
+  sums and the near GAMMA products), because a whole near sum needs the
+  samples of all eight lanes and the whole detector is 143,720 cells. They
+  are registered adders and one product per lane, timed for setup by the
+  whole-block synthesis alone.
 - Paths that cross a stage port of `tce_xform` as one path. The engine's
   own logic is timed up to and from the stand-in registers at the stage
   ports, and each stage against the port delays of `syn/constraint.sdc`.
@@ -392,11 +420,6 @@ feature or check not yet built.
   `tce_out` was routed before the detector changed it. The others are
   listed in the Layout section, and the release needs every one of them
   routed with no negative slack, no DRC violation and no unrouted net.
-- `tce_layout_ingest` grew from 27,501 to 54,942 cells with one lane of the
-  detector (`make synth UNIT=tce_layout_ingest`), more than one layout run
-  should hold on a 24 GB machine (about 50,000 cells). The plan must split
-  it, for example into the detector alone and the tone input with the
-  detector tied off, before it is run.
 - The jammed-tone detector is 143,720 of the 221,768 cells of `tce_ingest`
   (`make synth UNIT=tce_ingest`), most of it the 64 squares and the per-tone
   products of the scan front end, and it raises the block by about a fifth.
