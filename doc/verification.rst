@@ -352,14 +352,18 @@ exercise.
        of a start of packet and one or two edges away
    * - Reset
      - ``reset_alone``, ``reset_mid_traffic``,
-       ``reset_mid_traffic_registers``, ``reset_during_apb``
+       ``reset_mid_traffic_registers``, ``reset_during_apb``,
+       ``reset_inside_packet``
      - one- to eight-cycle resets alone and in every bank state, each
        followed in the first cycle by an APB access or a start of packet,
-       every register back at its reset value, and a reset during an APB
-       write
+       every register back at its reset value, a reset during an APB
+       write, and a reset inside a packet whose remaining beats then
+       arrive and must each count as stray
    * - Random traffic
-     - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``
-     - random formats, maps and training, with and without sink stalls
+     - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``,
+       ``input_bubbles``
+     - random formats, maps and training, with and without sink stalls,
+       and training beats with gaps of one to seven cycles between them
    * - Jammed-tone detector
      - ``detect_worked_example``, ``detect_equal_taps``,
        ``detect_gamma_zero``, ``detect_gamma_shadow``,
