@@ -450,6 +450,20 @@ feature or check not yet built.
 - The 32-bit counters reach 2^32 - 1 only in the `tce_csr_counters` proof.
   No simulation gets there, because it takes 2^32 events at the ports and
   the testbench has no way to preload a counter.
+- The case generator models a packet as leaving the output only at the
+  next `waitout`, and it does not reject steps whose outcome depends on
+  when a pending packet really leaves while the sink runs: a `sink` step
+  to 0 percent, a CLEAR_COUNTERS or `IRQ_STATUS` write, a `reset` with
+  `cuts_output` and a packet with `at_release`. Such a case expects the
+  wrong bank, count or status bit, lets a later `waitout` end one packet
+  early, or holds a TLAST beat that has already left. The cases of the suite
+  use these steps only where no packet can leave in between (sink stopped
+  since before the packet, or everything waited out), and a new case must
+  do the same.
+- No case drives TVALID during a reset, because the testbench's
+  `a_in_quiet_reset` check treats it as a stimulus error. A beat that the
+  tone source holds valid through a reset of the block, and that is then
+  taken after it, is therefore not in the suite.
 - The return to FREE after an abort on a beat other than the start of
   packet (for example TONE_DUP in mid-packet, FREE one edge after the beat)
   is read only once it has settled, because the testbench ties a read to
