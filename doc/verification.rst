@@ -361,19 +361,22 @@ exercise.
    * - Reset
      - ``reset_alone``, ``reset_mid_traffic``,
        ``reset_mid_traffic_registers``, ``reset_during_apb``,
-       ``reset_ingest_tail``
+       ``reset_ingest_tail``, ``reset_inside_packet``
      - one- to eight-cycle resets alone and in every bank state, each
        followed in the first cycle by an APB access or a start of packet,
        every register back at its reset value, a reset during an APB
-       write, and resets on every edge from a packet's last beat to past
-       its queue edge and right after a claim, followed by the rest of the
-       packet as stray beats
+       write, resets on every edge from a packet's last beat to past its
+       queue edge and right after a claim, followed by the rest of the
+       packet as stray beats, and a reset inside a packet whose remaining
+       beats then arrive and must each count as stray
    * - Random traffic
      - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``,
-       ``random_mix``, ``random_mix_no_excision``, ``random_mix_one_bank``
+       ``random_mix``, ``random_mix_no_excision``, ``random_mix_one_bank``,
+       ``input_bubbles``
      - random formats, maps and training, with and without sink stalls,
-       and random mixes of packets, aborts, drops, stray beats, idle gaps
-       and applies on every build
+       random mixes of packets, aborts, drops, stray beats, idle gaps and
+       applies on every build, and training beats with gaps of one to seven
+       cycles between them
    * - Jammed-tone detector
      - ``detect_worked_example``, ``detect_equal_taps``,
        ``detect_gamma_zero``, ``detect_gamma_shadow``,
