@@ -1,4 +1,4 @@
-// Formal harness for the refill contracts of the sequencer proof, at N = 64
+// Formal harness for the refill contracts of the sequencer proof
 //
 // The whole unit runs with free jobs on both channels and free memory data.
 // The LS port, slot and excision reads answer at their fixed latencies and the
@@ -11,7 +11,11 @@
 module tce_refill_formal
   import tce_pkg::*;
   import tce_refill_pkg::*;
-(
+#(
+    parameter int EXCISION_EN = 1,
+    // 0 to 3 give N = 64 to 512, and 4 leaves N free but fixed for the run
+    parameter int N_LOG = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -47,14 +51,32 @@ module tce_refill_formal
     output logic o_lemma_ok
 );
 
-  localparam int WORDS = 8;
-  localparam int ACCEPT_MAX = 6 * WORDS + 64;
-  localparam int FEED_GAP_MAX = 3 * WORDS + 48;
-  localparam int EXCISE_GAP_MAX = 6 * WORDS + 64;
-  localparam int WAIT_W = 8;
+  localparam int WAIT_W = 9;
   localparam int COUNT_W = 4;
 
   typedef logic signed [11:0] time_t;
+
+  // Block size and contract bounds
+  cfg_t cfg;
+  logic [1:0] n_log_r;
+  time_t words;
+  time_t accept_max;
+  time_t feed_gap_max;
+  time_t excise_gap_max;
+
+  always_comb begin
+    cfg = i_cfg;
+    if (N_LOG < 4) cfg.n_log = 2'(N_LOG);
+  end
+
+  always_ff @(posedge i_clk) begin
+    n_log_r <= cfg.n_log;
+  end
+
+  assign words = time_t'(8) <<< cfg.n_log;
+  assign accept_max = (words <<< 2) + (words <<< 1) + time_t'(64);
+  assign feed_gap_max = (words <<< 1) + words + time_t'(48);
+  assign excise_gap_max = accept_max;
 
   logic           ls_job_ready;
   logic           fft_job_ready;
@@ -64,10 +86,12 @@ module tce_refill_formal
   logic           feed_first;
   xform_tag_t     feed_tag;
 
-  tce_refill u_refill (
+  tce_refill #(
+      .EXCISION_EN(EXCISION_EN)
+  ) u_refill (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_cfg          (i_cfg),
+      .i_cfg          (cfg),
       .i_tone_map     (i_tone_map),
       .i_ls_job_valid (i_ls_job_valid),
       .i_ls_job       (i_ls_job),
@@ -117,11 +141,12 @@ module tce_refill_formal
 
   assign o_checking = started_r && i_rst_n;
 
-  // Sequencer rules: N = 64 for the whole run, because a bank starts only with
+  // Sequencer rules: one N for the whole run, because a bank starts only with
   // the engine idle, and the LS channel carries excision passes and inverse
-  // feeds only
-  assign o_inputs_ok = (started_r || !i_rst_n) && i_cfg.n_log == 2'd0 &&
-      (!i_ls_job_valid || i_ls_job.kind == JOB_EXCISE || i_ls_job.kind == JOB_IFFT);
+  // feeds only, with no passes in a build without excision
+  assign o_inputs_ok = (started_r || !i_rst_n) && (!started_r || cfg.n_log == n_log_r) &&
+      (!i_ls_job_valid || (i_ls_job.kind == JOB_EXCISE && EXCISION_EN != 0) ||
+       i_ls_job.kind == JOB_IFFT);
 
   // Handshakes
   logic ls_accept;
@@ -240,7 +265,7 @@ module tce_refill_formal
   // ring, the block order and the forward queue agree, and a scheduled launch
   // never comes before the reads in progress end.
   localparam int STAGES = 26;
-  localparam int AGE_W = 6;
+  localparam int AGE_W = 7;
   localparam logic [1:0] PATH_ALL = 2'd0;
   localparam logic [1:0] PATH_REFILL = 2'd1;
   localparam logic [1:0] PATH_INTERP = 2'd2;
@@ -287,7 +312,7 @@ module tce_refill_formal
   endfunction
 
   function automatic span_t job_reads(input int j);
-    return span_t'(WORDS) + span_t'(u_refill.u_jobs.record_r[j].interp);
+    return span_t'(words) + span_t'(u_refill.u_jobs.record_r[j].interp);
   endfunction
 
   // Position of the last word's result: refill register, ramp output or
@@ -297,6 +322,48 @@ module tce_refill_formal
     if (u_refill.u_jobs.record_r[j].interp) return 5'd19;
     return 5'd8;
   endfunction
+
+  // Excision test stages, which a build without excision does not have
+  logic [4:0] excise_valid;
+  logic [4:0] excise_last;
+  logic [4:0] excise_first;
+  logic [4:0][ID_W-1:0] excise_id;
+
+  if (EXCISION_EN != 0) begin : g_excise_stages
+    assign excise_valid = {
+      u_refill.g_excise.u_excise.done_r,
+      u_refill.g_excise.u_excise.test_tag_r.valid,
+      u_refill.g_excise.u_excise.distance_tag_r.valid,
+      u_refill.g_excise.u_excise.square_tag_r.valid,
+      u_refill.g_excise.u_excise.diff_tag_r.valid
+    };
+    assign excise_last = {
+      1'b1,
+      u_refill.g_excise.u_excise.test_tag_r.last,
+      u_refill.g_excise.u_excise.distance_tag_r.last,
+      u_refill.g_excise.u_excise.square_tag_r.last,
+      u_refill.g_excise.u_excise.diff_tag_r.last
+    };
+    assign excise_first = {
+      1'b0,
+      u_refill.g_excise.u_excise.test_tag_r.first,
+      u_refill.g_excise.u_excise.distance_tag_r.first,
+      u_refill.g_excise.u_excise.square_tag_r.first,
+      u_refill.g_excise.u_excise.diff_tag_r.first
+    };
+    assign excise_id = {
+      u_refill.g_excise.u_excise.done_id_r,
+      u_refill.g_excise.u_excise.test_tag_r.id,
+      u_refill.g_excise.u_excise.distance_tag_r.id,
+      u_refill.g_excise.u_excise.square_tag_r.id,
+      u_refill.g_excise.u_excise.diff_tag_r.id
+    };
+  end else begin : g_no_excise_stages
+    assign excise_valid = '0;
+    assign excise_last  = '0;
+    assign excise_first = '0;
+    assign excise_id    = '0;
+  end
 
   always_comb begin
     stage_valid = '0;
@@ -407,25 +474,12 @@ module tce_refill_formal
     end
 
     // Excision test
-    stage_valid[21] = u_refill.g_excise.u_excise.diff_tag_r.valid;
-    stage_last[21] = u_refill.g_excise.u_excise.diff_tag_r.last;
-    stage_first[21] = u_refill.g_excise.u_excise.diff_tag_r.first;
-    stage_id[21] = u_refill.g_excise.u_excise.diff_tag_r.id;
-    stage_valid[22] = u_refill.g_excise.u_excise.square_tag_r.valid;
-    stage_last[22] = u_refill.g_excise.u_excise.square_tag_r.last;
-    stage_first[22] = u_refill.g_excise.u_excise.square_tag_r.first;
-    stage_id[22] = u_refill.g_excise.u_excise.square_tag_r.id;
-    stage_valid[23] = u_refill.g_excise.u_excise.distance_tag_r.valid;
-    stage_last[23] = u_refill.g_excise.u_excise.distance_tag_r.last;
-    stage_first[23] = u_refill.g_excise.u_excise.distance_tag_r.first;
-    stage_id[23] = u_refill.g_excise.u_excise.distance_tag_r.id;
-    stage_valid[24] = u_refill.g_excise.u_excise.test_tag_r.valid;
-    stage_last[24] = u_refill.g_excise.u_excise.test_tag_r.last;
-    stage_first[24] = u_refill.g_excise.u_excise.test_tag_r.first;
-    stage_id[24] = u_refill.g_excise.u_excise.test_tag_r.id;
-    stage_valid[25] = u_refill.g_excise.u_excise.done_r;
-    stage_last[25] = 1'b1;
-    stage_id[25] = u_refill.g_excise.u_excise.done_id_r;
+    for (int k = 0; k <= 4; k++) begin
+      stage_valid[21+k] = excise_valid[k];
+      stage_last[21+k] = excise_last[k];
+      stage_first[21+k] = excise_first[k];
+      stage_id[21+k] = excise_id[k];
+    end
     for (int k = 21; k <= 25; k++) begin
       stage_pos[k]  = 5'(k - 13);
       stage_path[k] = PATH_EXCISE;
@@ -478,7 +532,8 @@ module tce_refill_formal
         pipe_ok &= age_r[j] == '0;
       end
       if (u_refill.u_jobs.busy_r[j]) begin
-        pipe_ok &= !(u_refill.u_jobs.record_r[j].excise && u_refill.u_jobs.record_r[j].interp);
+        pipe_ok &= !(u_refill.u_jobs.record_r[j].excise && u_refill.u_jobs.record_r[j].interp) &&
+            (EXCISION_EN != 0 || !u_refill.u_jobs.record_r[j].excise);
       end
     end
   end
@@ -499,16 +554,14 @@ module tce_refill_formal
           span_t'(u_refill.u_jobs.record_r[u_refill.u_reader.read_id_r].interp);
     end
     if (u_refill.ls_pending_r) begin
-      read_ok &= u_refill.ls_reads_left <= 7'(u_refill.ls_wait_r) + 7'd1 &&
-          u_refill.ls_wait_r < 10'd128;
+      read_ok &= time_t'(u_refill.ls_reads_left) <= time_t'(u_refill.ls_wait_r) + time_t'(1);
     end
     if (u_refill.u_forward.read_active_r) begin
       read_ok &= u_refill.u_forward.read_left_r != '0 &&
-          u_refill.u_forward.read_left_r <= 7'(WORDS);
+          u_refill.u_forward.read_left_r <= 7'(words);
     end
     if (u_refill.fft_pending_r) begin
-      read_ok &= u_refill.fft_reads_left <= 7'(u_refill.fft_wait_r) + 7'd1 &&
-          u_refill.fft_wait_r < 10'd128;
+      read_ok &= time_t'(u_refill.fft_reads_left) <= time_t'(u_refill.fft_wait_r) + time_t'(1);
     end
   end
 
@@ -574,9 +627,9 @@ module tce_refill_formal
 
   assign ls_wait = time_t'(u_refill.ls_wait_r);
   assign fft_wait = time_t'(u_refill.fft_wait_r);
-  assign ls_end = ls_wait + time_t'(WORDS) +
+  assign ls_end = ls_wait + words +
       (u_refill.head_interp ? time_t'(u_refill.INTERP_LATENCY) : time_t'(u_refill.REFILL_LATENCY));
-  assign fft_end = fft_wait + time_t'(WORDS) + time_t'(u_refill.FORWARD_LATENCY);
+  assign fft_end = fft_wait + words + time_t'(u_refill.FORWARD_LATENCY);
 
   always_comb begin
     free_bound = time_t'(6);
@@ -588,7 +641,7 @@ module tce_refill_formal
     end
     for (int j = 0; j < LS_JOBS; j++) begin
       time_t block_end;
-      block_end = time_t'(WORDS) - time_t'(age_r[j]) + (u_refill.u_jobs.record_r[j].interp ?
+      block_end = words - time_t'(age_r[j]) + (u_refill.u_jobs.record_r[j].interp ?
           time_t'(u_refill.INTERP_LATENCY) : time_t'(u_refill.REFILL_LATENCY));
       if (u_refill.u_jobs.busy_r[j] && u_refill.u_jobs.launched_r[j] &&
           !u_refill.u_jobs.record_r[j].excise && block_end > free_bound) begin
@@ -614,15 +667,15 @@ module tce_refill_formal
     timing_ok = time_t'(u_refill.out_free_r) <= free_bound;
     for (int i = 0; i < LS_JOBS; i++) begin
       if (block_live[i]) begin
-        timing_ok &= block_start[i] + time_t'(WORDS) <= time_t'(u_refill.out_free_r) ||
-            block_start[i] + time_t'(WORDS) <= time_t'(2);
+        timing_ok &= block_start[i] + words <= time_t'(u_refill.out_free_r) ||
+            block_start[i] + words <= time_t'(2);
         if (u_refill.ls_pending_r) begin
-          timing_ok &= block_start[i] + time_t'(WORDS) <= ls_end - time_t'(WORDS);
+          timing_ok &= block_start[i] + words <= ls_end - words;
         end
         for (int j = 0; j < LS_JOBS; j++) begin
           if (i != j && block_live[j]) begin
-            timing_ok &= block_start[i] + time_t'(WORDS) <= block_start[j] ||
-                block_start[j] + time_t'(WORDS) <= block_start[i];
+            timing_ok &= block_start[i] + words <= block_start[j] ||
+                block_start[j] + words <= block_start[i];
           end
         end
       end
@@ -657,8 +710,8 @@ module tce_refill_formal
       shared = time_t'(u_refill.u_forward.read_left_r) + time_t'(5);
     end
     for (int j = 0; j < LS_JOBS; j++) begin
-      if (block_live[j] && block_start[j] + time_t'(WORDS) > shared) begin
-        shared = block_start[j] + time_t'(WORDS);
+      if (block_live[j] && block_start[j] + words > shared) begin
+        shared = block_start[j] + words;
       end
     end
     ls_other = shared;
@@ -715,13 +768,15 @@ module tce_refill_formal
     time_t engine_free;
     time_t own_reserve;
     time_t start;
+    time_t fft_span;
+    fft_span = words + time_t'(u_refill.FORWARD_LATENCY - 1);
     read_end = time_t'(u_refill.ls_reads_left) - time_t'(1);
     if (read_end < time_t'(0)) read_end = time_t'(0);
     fft_reserve = u_refill.fft_pending_r ? fft_wait + time_t'(1) : time_t'(0);
     first_free  = time_t'(u_refill.out_free_r);
-    if (fft_reserve + time_t'(13) > first_free) first_free = fft_reserve + time_t'(13);
+    if (fft_reserve + fft_span > first_free) first_free = fft_reserve + fft_span;
     engine_free = fft_ahead == 2'd0 ? time_t'(u_refill.out_free_r) :
-        first_free + time_t'(WORDS) * time_t'(fft_ahead);
+        first_free + words * time_t'(fft_ahead);
     own_reserve = fft_ahead == 2'd0 ? time_t'(0) :
         fft_ahead == 2'd1 ? fft_reserve + time_t'(1) : first_free - time_t'(4);
     start = engine_free;
@@ -739,7 +794,7 @@ module tce_refill_formal
       end else if (u_refill.ls_pending_r) begin
         ls_rank = ls_wait + time_t'(1) + oldest_done;
       end else begin
-        ls_rank = start + time_t'(WORDS) - time_t'(1);
+        ls_rank = start + words - time_t'(1);
       end
     end
   end
@@ -795,14 +850,14 @@ module tce_refill_formal
           // slipped pass, already reading
         end else if (u_refill.u_jobs.record_r[job].excise) begin
           launch = head_time > read_free ? head_time : read_free;
-          read_free = launch + time_t'(WORDS);
+          read_free = launch + words;
           head_time = launch + time_t'(1);
         end else begin
           reserve_last = head_time;
           launch = head_time + time_t'(1);
           if (engine_free - latency > launch) launch = engine_free - latency;
           if (read_free > launch) launch = read_free;
-          engine_free = launch + latency + time_t'(WORDS);
+          engine_free = launch + latency + words;
           engine_last = engine_free;
           read_free = launch + job_reads(int'(job));
           head_time = launch + time_t'(1);
@@ -876,7 +931,7 @@ module tce_refill_formal
     engine_free = time_t'(u_refill.out_free_r);
     order_time = time_t'(0);
     fft_free = u_refill.fft_pending_r ? fft_wait + time_t'(1) : time_t'(0);
-    fft_read_free = u_refill.fft_pending_r ? fft_wait + time_t'(WORDS) :
+    fft_read_free = u_refill.fft_pending_r ? fft_wait + words :
         time_t'(u_refill.fft_reads_left) - time_t'(1);
     read_free = time_t'(u_refill.ls_reads_left) - time_t'(1);
     if (read_free < time_t'(0)) read_free = time_t'(0);
@@ -897,7 +952,7 @@ module tce_refill_formal
           // slipped pass, counted by age below
         end else if (u_refill.u_jobs.record_r[job].excise) begin
           launch = head_time > read_free ? head_time : read_free;
-          pass_next = launch + time_t'(WORDS) + time_t'(job_done(int'(job)));
+          pass_next = launch + words + time_t'(job_done(int'(job)));
           found = 1'b1;
         end else begin
           // forward feeds ahead of this feed in the block order
@@ -910,8 +965,8 @@ module tce_refill_formal
                 launch = engine_free - time_t'(u_refill.FORWARD_LATENCY);
               end
               if (fft_read_free > launch) launch = fft_read_free;
-              engine_free = launch + time_t'(u_refill.FORWARD_LATENCY) + time_t'(WORDS);
-              fft_read_free = launch + time_t'(WORDS);
+              engine_free = launch + time_t'(u_refill.FORWARD_LATENCY) + words;
+              fft_read_free = launch + words;
               fft_free = launch + time_t'(1);
               order_time = reserve + time_t'(1);
               entry = entry + 1'b1;
@@ -921,7 +976,7 @@ module tce_refill_formal
           launch  = reserve + time_t'(1);
           if (engine_free - latency > launch) launch = engine_free - latency;
           if (read_free > launch) launch = read_free;
-          engine_free = launch + latency + time_t'(WORDS);
+          engine_free = launch + latency + words;
           read_free = launch + job_reads(int'(job));
           head_time = launch + time_t'(1);
           order_time = reserve + time_t'(1);
@@ -939,20 +994,22 @@ module tce_refill_formal
       end
     end
     if (oldest_age != time_t'(0)) begin
-      pass_next = time_t'(WORDS) + time_t'(12) - oldest_age;
+      pass_next = words + time_t'(12) - oldest_age;
     end
   end
 
-  assign o_excise_gap_ok = excise_gap_r < WAIT_W'(EXCISE_GAP_MAX) &&
+  assign o_excise_gap_ok = time_t'(excise_gap_r) < excise_gap_max &&
       passes_r == pass_count && (passes_r == '0 ||
-      time_t'(excise_gap_r) + pass_next < time_t'(EXCISE_GAP_MAX));
+      time_t'(excise_gap_r) + pass_next < excise_gap_max);
   assign o_excise_order_ok = (!excise_done || passes_r != '0) &&
       (!pass_watch_r || pass_ahead_r < passes_r) && passes_r == pass_count && pass_watch_ok &&
       (!pass_watch_r || !excise_done || pass_ahead_r != '0 || excise_result.link == pass_link_r);
 
+  localparam int FORWARD_AGE_W = 7;
+
   // Forward feeds: age since the last launch, and the read and latency
   // stages it gives, one word per stage from the launch on
-  logic [4:0] forward_age_r;
+  logic [FORWARD_AGE_W-1:0] forward_age_r;
   logic [4:0][1:0] forward_stage;
   logic forward_ok;
 
@@ -960,8 +1017,8 @@ module tce_refill_formal
     if (!i_rst_n) begin
       forward_age_r <= '0;
     end else if (u_refill.fft_launch) begin
-      forward_age_r <= 5'd1;
-    end else if (forward_age_r != '0 && forward_age_r != 5'd31) begin
+      forward_age_r <= FORWARD_AGE_W'(1);
+    end else if (forward_age_r != '0 && forward_age_r != '1) begin
       forward_age_r <= forward_age_r + 1'b1;
     end
   end
@@ -973,10 +1030,10 @@ module tce_refill_formal
     forward_stage[3] = {u_refill.u_forward.capture_r.valid, u_refill.u_forward.capture_r.first};
     forward_stage[4] = {u_refill.u_forward.out_valid_r, u_refill.u_forward.out_first_r};
     forward_ok = !u_refill.u_forward.read_active_r ||
-        time_t'(u_refill.u_forward.read_left_r) == time_t'(WORDS + 1) - time_t'(forward_age_r);
+        time_t'(u_refill.u_forward.read_left_r) == words + time_t'(1) - time_t'(forward_age_r);
     for (int k = 0; k <= 4; k++) begin
       if (forward_age_r != '0 && time_t'(forward_age_r) - time_t'(1 + k) >= time_t'(0) &&
-          time_t'(forward_age_r) - time_t'(1 + k) < time_t'(WORDS)) begin
+          time_t'(forward_age_r) - time_t'(1 + k) < words) begin
         forward_ok &= forward_stage[k][1] &&
             forward_stage[k][0] == (time_t'(forward_age_r) == time_t'(1 + k));
       end else begin
@@ -984,7 +1041,7 @@ module tce_refill_formal
       end
     end
     if (u_refill.fft_pending_r) begin
-      forward_ok &= forward_age_r == '0 || time_t'(forward_age_r) + fft_wait >= time_t'(WORDS);
+      forward_ok &= forward_age_r == '0 || time_t'(forward_age_r) + fft_wait >= words;
     end
   end
 
@@ -1002,10 +1059,10 @@ module tce_refill_formal
     end
     span_first[LS_JOBS] = time_t'(u_refill.FORWARD_LATENCY) - time_t'(forward_age_r);
     span_live[LS_JOBS] = forward_age_r != '0 &&
-        time_t'(forward_age_r) < time_t'(u_refill.FORWARD_LATENCY + WORDS);
-    span_first[LS_JOBS+1] = ls_end - time_t'(WORDS);
+        time_t'(forward_age_r) < time_t'(u_refill.FORWARD_LATENCY) + words;
+    span_first[LS_JOBS+1] = ls_end - words;
     span_live[LS_JOBS+1] = u_refill.ls_pending_r;
-    span_first[LS_JOBS+2] = fft_end - time_t'(WORDS);
+    span_first[LS_JOBS+2] = fft_end - words;
     span_live[LS_JOBS+2] = u_refill.fft_pending_r;
   end
 
@@ -1039,11 +1096,11 @@ module tce_refill_formal
       start = time_t'(u_refill.FORWARD_LATENCY) - time_t'(forward_age_r);
       if (start < feed_next) feed_next = start;
     end
-    if (u_refill.ls_pending_r && ls_end - time_t'(WORDS) < feed_next) begin
-      feed_next = ls_end - time_t'(WORDS);
+    if (u_refill.ls_pending_r && ls_end - words < feed_next) begin
+      feed_next = ls_end - words;
     end
-    if (u_refill.fft_pending_r && fft_end - time_t'(WORDS) < feed_next) begin
-      feed_next = fft_end - time_t'(WORDS);
+    if (u_refill.fft_pending_r && fft_end - words < feed_next) begin
+      feed_next = fft_end - words;
     end
 
     // First entry of the block order
@@ -1069,7 +1126,7 @@ module tce_refill_formal
           if ((ID_W + 1)'(place) < ring_used && !found && !u_refill.u_jobs.launched_r[job]) begin
             if (u_refill.u_jobs.record_r[job].excise) begin
               launch = head_time > read_free ? head_time : read_free;
-              read_free = launch + time_t'(WORDS);
+              read_free = launch + words;
               head_time = launch + time_t'(1);
             end else begin
               launch = head_time + time_t'(1);
@@ -1093,29 +1150,30 @@ module tce_refill_formal
     // Spans on the engine input never overlap, and each ends by the free time
     for (int i = 0; i < SPANS; i++) begin
       if (span_live[i]) begin
-        feed_ok &= span_first[i] + time_t'(WORDS) <= time_t'(u_refill.out_free_r) ||
-            span_first[i] + time_t'(WORDS) <= time_t'(2);
+        feed_ok &= span_first[i] + words <= time_t'(u_refill.out_free_r) ||
+            span_first[i] + words <= time_t'(2);
         for (int j = i + 1; j < SPANS; j++) begin
           if (span_live[j]) begin
-            feed_ok &= span_first[i] + time_t'(WORDS) <= span_first[j] ||
-                span_first[j] + time_t'(WORDS) <= span_first[i];
+            feed_ok &= span_first[i] + words <= span_first[j] ||
+                span_first[j] + words <= span_first[i];
           end
         end
       end
     end
-    if (forward_age_r == 5'(u_refill.FORWARD_LATENCY)) feed_ok &= feed_valid && feed_first;
+    if (forward_age_r == FORWARD_AGE_W'(u_refill.FORWARD_LATENCY))
+      feed_ok &= feed_valid && feed_first;
     if (feed_start) begin
       logic starting;
-      starting = forward_age_r == 5'(u_refill.FORWARD_LATENCY);
+      starting = forward_age_r == FORWARD_AGE_W'(u_refill.FORWARD_LATENCY);
       for (int j = 0; j < LS_JOBS; j++) begin
         if (block_live[j] && block_start[j] == time_t'(0)) starting = 1'b1;
       end
       feed_ok &= starting;
     end
-    if (blocks_r != '0) feed_ok &= time_t'(feed_gap_r) + feed_next < time_t'(FEED_GAP_MAX);
+    if (blocks_r != '0) feed_ok &= time_t'(feed_gap_r) + feed_next < feed_gap_max;
   end
 
-  assign o_feed_gap_ok = feed_gap_r < WAIT_W'(FEED_GAP_MAX) && feed_ok;
+  assign o_feed_gap_ok = time_t'(feed_gap_r) < feed_gap_max && feed_ok;
 
   // Block order. The blocks not yet started are the launched and scheduled
   // ones, by start time, then the entries of the block order. The watched
@@ -1151,7 +1209,7 @@ module tce_refill_formal
         watch_start = block_start[job];
       end else if (u_refill.ls_pending_r && job == u_refill.head_id) begin
         watch_reserved = 1'b1;
-        watch_start = ls_end - time_t'(WORDS);
+        watch_start = ls_end - words;
       end else begin
         place_watch = job - u_refill.u_jobs.ls_head_r[ID_W-1:0];
         for (int j = 0; j < LS_JOBS; j++) begin
@@ -1171,7 +1229,7 @@ module tce_refill_formal
         watch_ok &= u_refill.u_forward.queue_r[block_slot_r].link == block_link_r;
         if (u_refill.fft_pending_r && block_slot_r == u_refill.u_forward.queue_head_r) begin
           watch_reserved = 1'b1;
-          watch_start = fft_end - time_t'(WORDS);
+          watch_start = fft_end - words;
         end else begin
           kind_rank = 3'(block_slot_r ^ u_refill.u_forward.queue_head_r) -
               3'(u_refill.fft_pending_r);
@@ -1225,10 +1283,10 @@ module tce_refill_formal
         tag_ok &= feed_tag.inverse && feed_tag.link == u_refill.u_jobs.record_r[j].link;
       end
     end
-    if (forward_age_r == 5'(u_refill.FORWARD_LATENCY)) begin
+    if (forward_age_r == FORWARD_AGE_W'(u_refill.FORWARD_LATENCY)) begin
       tag_ok &= !feed_tag.inverse && feed_tag.link == u_refill.u_forward.read_tag_r.link;
     end
-    if (forward_age_r != '0 && time_t'(forward_age_r) <= time_t'(2 + WORDS)) begin
+    if (forward_age_r != '0 && time_t'(forward_age_r) <= words + time_t'(2)) begin
       tag_ok &= !u_refill.u_forward.read_tag_r.inverse;
       if (time_t'(forward_age_r) >= time_t'(2)) begin
         tag_ok &= u_refill.u_forward.issue_r.tag.link == u_refill.u_forward.read_tag_r.link &&
@@ -1254,12 +1312,12 @@ module tce_refill_formal
       (!block_watch_r || !feed_start || block_ahead_r != '0 ||
        (feed_tag.inverse == block_inverse_r && feed_tag.link == block_link_r));
 
-  assign o_accept_ls_ok = ls_offer_r < WAIT_W'(ACCEPT_MAX) &&
+  assign o_accept_ls_ok = time_t'(ls_offer_r) < accept_max &&
       (u_refill.alive_r || ls_offer_r == '0) &&
-      time_t'(ls_offer_r) + ls_rank < time_t'(ACCEPT_MAX);
-  assign o_accept_fft_ok = fft_offer_r < WAIT_W'(ACCEPT_MAX) &&
+      time_t'(ls_offer_r) + ls_rank < accept_max;
+  assign o_accept_fft_ok = time_t'(fft_offer_r) < accept_max &&
       (u_refill.u_forward.alive_r || fft_offer_r == '0) &&
-      time_t'(fft_offer_r) + fft_rank < time_t'(ACCEPT_MAX);
+      time_t'(fft_offer_r) + fft_rank < accept_max;
 
   assign o_lemma_ok = pipe_ok && read_ok && ring_ok && order_ok && timing_ok && tight_ok;
 
