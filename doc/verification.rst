@@ -1153,17 +1153,22 @@ cycles to the packet and are not counted as an answer.
    * - ``tce_refill``
      - a job offered on either channel is accepted within
      - 6 N/8 + 64 cycles
-     - ``tce_refill_accept``, N = 64
+     - ``tce_refill_accept`` (N = 64) and ``tce_refill_accept_n512``, and
+       ``tce_refill_accept_no_excise_n64`` and
+       ``tce_refill_accept_no_excise_n512`` in the ``EXCISION_EN = 0`` build
    * - ``tce_refill``
      - blocks start in acceptance order, each after at most this many idle
        feed cycles
      - 3 N/8 + 48 cycles
-     - ``tce_refill_feed``, N = 64
+     - ``tce_refill_feed`` (N = 64) and ``tce_refill_feed_n512``, and
+       ``tce_refill_feed_no_excise_n64`` and
+       ``tce_refill_feed_no_excise_n512`` in the ``EXCISION_EN = 0`` build
    * - ``tce_refill``
      - excision results in order, each within this many cycles of its
        acceptance or the previous result
      - 6 N/8 + 64 cycles
-     - ``tce_refill_excise``, N = 64
+     - ``tce_refill_excise``, N = 64 (the ``EXCISION_EN = 0`` build has no
+       passes)
    * - ``tce_xform``
      - whole blocks in order, the first word after the last input word and
        within this many cycles of the first
@@ -1394,34 +1399,39 @@ logic run together, and it is bounded. Before the stage models were written,
 its harness (``formal/tce_xform_formal.sv``) was run once with ``abc pdr`` in
 place of the bounded engine and did not decide in 400 s.
 
-The refill contracts are proved on the whole unit at N = 64, the size of
-the sequencer proof. The harness (``formal/tce_refill_formal.sv``) runs
-``tce_refill`` in its default build with free jobs on both channels, a free
-configuration apart from the size, and free data on the LS port, the slot
-ports and the excision state. The memory ports answer at their fixed
-latencies and the engine input has no ready, so nothing in the unit's
-surroundings can hold it up and no fairness assumption is needed. The
-design is reset in the first cycle, and reset may come back at any later
-cycle. The harness assumes two rules of the sequencer:
+The refill contracts are proved on the whole unit at N = 64, the size of the
+sequencer proof, and at N = 512, in both builds that the unit has. The
+harness (``formal/tce_refill_formal.sv``) runs ``tce_refill`` with free jobs
+on both channels, a free configuration apart from the size, and free data on
+the LS port, the slot ports and the excision state. Its parameters give the
+build (``EXCISION_EN``) and the size (``N_LOG``, where 4 leaves N free for
+the run). The memory ports answer at their fixed latencies and the engine
+input has no ready, so nothing in the unit's surroundings can hold it up and
+no fairness assumption is needed. The design is reset in the first cycle,
+and reset may come back at any later cycle. The harness assumes two rules of
+the sequencer:
 
-* N stays at 64 for the whole run, because ``tce_seq`` starts a bank only
-  when the engine is idle;
-* the LS channel carries excision passes and inverse feeds only.
+* N stays the same for the whole run, because ``tce_seq`` starts a bank
+  only when the engine is idle;
+* the LS channel carries excision passes and inverse feeds only, and no
+  passes in the ``EXCISION_EN = 0`` build.
 
-The bounds run to 112 cycles, far beyond the depth at which an induction
-closes, and ``abc pdr`` did not decide the acceptance bound in 21 minutes
-(outside ``make formal``). We prove them by k-induction of depth 1 instead,
-in two steps. ``tce_refill_lemmas`` proves an invariant of the unit on its
-own. The other three runs assume it and give each bound a ranking, which is
-the number of cycles until the awaited event, computed from the unit's
-state. The ranking falls by one in every cycle, so the runs assert that the
-wait counter plus the ranking stays below the bound. The invariant states
-the following:
+The bounds run to 112 cycles at N = 64 and 448 at N = 512, far beyond the
+depth at which an induction closes, and ``abc pdr`` did not decide the
+acceptance bound at N = 64 in 21 minutes (outside ``make formal``). We prove
+them by k-induction of depth 1 instead, in two steps. A lemma run
+(``tce_refill_lemmas`` and its variants) proves an invariant of the unit on
+its own. The contract runs of the same size and build assume it and give
+each bound a ranking, which is the number of cycles until the awaited event,
+computed from the unit's state. The ranking falls by one in every cycle, so
+the runs assert that the wait counter plus the ranking stays below the
+bound. The invariant states the following:
 
 * Every launched LS job sits in the read, alignment, refill, ramp or
   excision stages exactly where its age since the launch places each of its
   words, with the first, last and look-ahead flags of that word, and its
-  record stays busy until the result of its last word.
+  record stays busy until the result of its last word. Without excision,
+  no record holds a pass.
 * The job ring, the block order and the forward queue agree. The order holds
   one entry per waiting inverse feed without a span and one per waiting
   forward job, and only an excision pass that slipped ahead of a scheduled
@@ -1453,11 +1463,56 @@ number that start or finish before it. The result that ends the watch
 carries the watched link. The lemmas read the unit's registers by
 hierarchical name, so the runs read the RTL without its own assertions, as
 the block exponent runs do, and check the conditions in a separate module
-(``formal/tce_refill_check.sv``). The figures proved are those the sequencer
-proof assumes at N = 64: 112 cycles for acceptance on either channel, 72
-idle feed cycles and 112 cycles between excision results. At N = 128 to 512
-and in the ``EXCISION_EN = 0`` build, the same bounds are checked by the
-contract assertions of ``tce_refill`` in simulation only.
+(``formal/tce_refill_check.sv``).
+
+These runs make up the refill proofs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build and size
+     - Lemma run
+     - Contract runs
+   * - default, N = 64
+     - ``tce_refill_lemmas``
+     - ``tce_refill_accept``, ``tce_refill_feed``, ``tce_refill_excise``
+   * - default, N = 512
+     - ``tce_refill_lemmas_n512``
+     - ``tce_refill_accept_n512``, ``tce_refill_feed_n512``
+   * - ``EXCISION_EN = 0``, N = 64
+     - ``tce_refill_lemmas_no_excise_n64``
+     - ``tce_refill_accept_no_excise_n64``, ``tce_refill_feed_no_excise_n64``
+   * - ``EXCISION_EN = 0``, N = 512
+     - ``tce_refill_lemmas_no_excise_n512``
+     - ``tce_refill_accept_no_excise_n512``,
+       ``tce_refill_feed_no_excise_n512``
+
+The figures proved are 112 cycles for acceptance on either channel, 72 idle
+feed cycles and 112 cycles between excision results at N = 64, which the
+sequencer proof assumes, and 448 cycles for acceptance and 240 idle feed
+cycles at N = 512. The ``NUM_BANKS = 1`` build has the same refill unit, so
+these runs cover it as well.
+
+The excision bound at N = 512 (448 cycles) is not proved, and it does not
+hold for every job stream that the harness allows. Its run, built like
+``tce_refill_excise`` at N = 512, fails in the induction step, with a pass
+that waits behind two forward jobs and three inverse feeds. A simulation of
+``tce_refill`` alone at N = 512 with random jobs on both channels, run once
+outside the repository's tests, then failed ``a_excise_gap`` in two of
+eight seeds: a pass accepted behind forward, refill, interpolating, forward
+and interpolating feeds had no result after 448 cycles. An interpolating
+feed that follows a refill feed on the LS port leaves 12 idle cycles on the
+engine input, because its latency is 12 cycles longer, and the bound has no
+room for them. In eight seeds at each of N = 64, 128 and 256 the same
+streams stayed within the bound (at most 63, 114 and 226 cycles against
+112, 160 and 256). Whether ``tce_seq`` can offer such a stream at 4x4 is not
+known, and no top-level case has failed the assertion.
+
+At N = 128 and 256, and for the excision bound at N = 512, the contract
+assertions of ``tce_refill`` check the bounds in simulation only. The
+harness can also leave N free (``N_LOG`` = 4), which no run of ``make
+formal`` uses, because its lemma run alone took six minutes when it was run
+once outside ``make formal``.
 
 Planted faults show that each run can fail. They are deliberate test bugs,
 each applied to a copy of one file outside the repository.
@@ -1635,8 +1690,10 @@ a machine shared with other jobs. With the engine and sequencer noise runs
 added, all 27 proofs and the bounded run passed in 9 min 5 s at a load
 average of about 20, and the rows of those runs come from that run. With the
 four refill runs added instead, all 24 proofs and the bounded run passed in
-7 min 29 s (load average about 13), and the rows of the refill runs come
-from that run. With the detector, all 21 proofs of that time and the
+7 min 29 s (load average about 13). With the refill runs at N = 512 and in
+the ``EXCISION_EN = 0`` build added, all 41 proofs and the bounded run
+passed in 15 min 23 s (load average 5 to 10), and the rows of every refill
+run come from that run. With the detector, all 21 proofs of that time and the
 bounded run passed in 5 min 16 s (load average about 15), and the times of
 ``tce_seq`` and ``tce_seq_bound`` below come from that run. The older proofs took longer there than below
 (``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s). The ``abc
@@ -1727,19 +1784,55 @@ the k-induction model of ``tce_ingest_max``.
    * - ``tce_refill_lemmas``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 80 s
+     - 69 s
    * - ``tce_refill_accept``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 74 s
+     - 63 s
    * - ``tce_refill_feed``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 103 s
+     - 105 s
    * - ``tce_refill_excise``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 111 s
+     - 106 s
+   * - ``tce_refill_lemmas_n512``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 109 s
+   * - ``tce_refill_accept_n512``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 70 s
+   * - ``tce_refill_feed_n512``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 93 s
+   * - ``tce_refill_lemmas_no_excise_n64``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 65 s
+   * - ``tce_refill_accept_no_excise_n64``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 62 s
+   * - ``tce_refill_feed_no_excise_n64``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 79 s
+   * - ``tce_refill_lemmas_no_excise_n512``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 79 s
+   * - ``tce_refill_accept_no_excise_n512``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 67 s
+   * - ``tce_refill_feed_no_excise_n512``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 82 s
    * - ``tce_xform_exp``
      - k-induction, depth 3
      - pass
