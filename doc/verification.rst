@@ -1153,22 +1153,24 @@ cycles to the packet and are not counted as an answer.
    * - ``tce_refill``
      - a job offered on either channel is accepted within
      - 6 N/8 + 64 cycles
-     - ``tce_refill_accept`` (N = 64) and ``tce_refill_accept_n512``, and
-       ``tce_refill_accept_no_excise_n64`` and
-       ``tce_refill_accept_no_excise_n512`` in the ``EXCISION_EN = 0`` build
+     - ``tce_refill_accept`` (N = 64) and ``tce_refill_accept_n128`` to
+       ``tce_refill_accept_n512``, and ``tce_refill_accept_no_excise_n64``
+       to ``tce_refill_accept_no_excise_n512`` in the ``EXCISION_EN = 0``
+       build
    * - ``tce_refill``
      - blocks start in acceptance order, each after at most this many idle
        feed cycles
      - 3 N/8 + 48 cycles
-     - ``tce_refill_feed`` (N = 64) and ``tce_refill_feed_n512``, and
-       ``tce_refill_feed_no_excise_n64`` and
+     - ``tce_refill_feed`` (N = 64) and ``tce_refill_feed_n128`` to
+       ``tce_refill_feed_n512``, and ``tce_refill_feed_no_excise_n64`` to
        ``tce_refill_feed_no_excise_n512`` in the ``EXCISION_EN = 0`` build
    * - ``tce_refill``
      - excision results in order, each within this many cycles of its
        acceptance or the previous result
      - 6 N/8 + 64 cycles
-     - ``tce_refill_excise``, N = 64 (the ``EXCISION_EN = 0`` build has no
-       passes)
+     - ``tce_refill_excise`` (N = 64), ``tce_refill_excise_n128`` and
+       ``tce_refill_excise_n256``, not at N = 512 (see "Unit contracts"). The
+       ``EXCISION_EN = 0`` build has no passes.
    * - ``tce_xform``
      - whole blocks in order, the first word after the last input word and
        within this many cycles of the first
@@ -1399,8 +1401,8 @@ logic run together, and it is bounded. Before the stage models were written,
 its harness (``formal/tce_xform_formal.sv``) was run once with ``abc pdr`` in
 place of the bounded engine and did not decide in 400 s.
 
-The refill contracts are proved on the whole unit at N = 64, the size of the
-sequencer proof, and at N = 512, in both builds that the unit has. The
+The refill contracts are proved on the whole unit at every N, in both builds
+that the unit has, apart from the excision bound at N = 512. The
 harness (``formal/tce_refill_formal.sv``) runs ``tce_refill`` with free jobs
 on both channels, a free configuration apart from the size, and free data on
 the LS port, the slot ports and the excision state. Its parameters give the
@@ -1465,33 +1467,30 @@ hierarchical name, so the runs read the RTL without its own assertions, as
 the block exponent runs do, and check the conditions in a separate module
 (``formal/tce_refill_check.sv``).
 
-These runs make up the refill proofs:
+These runs make up the refill proofs. Each size has its own files, named
+with the size (``_n128``), apart from the default build at N = 64, whose
+files have no suffix.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build and size
-     - Lemma run
-     - Contract runs
-   * - default, N = 64
-     - ``tce_refill_lemmas``
-     - ``tce_refill_accept``, ``tce_refill_feed``, ``tce_refill_excise``
-   * - default, N = 512
-     - ``tce_refill_lemmas_n512``
-     - ``tce_refill_accept_n512``, ``tce_refill_feed_n512``
-   * - ``EXCISION_EN = 0``, N = 64
-     - ``tce_refill_lemmas_no_excise_n64``
-     - ``tce_refill_accept_no_excise_n64``, ``tce_refill_feed_no_excise_n64``
-   * - ``EXCISION_EN = 0``, N = 512
-     - ``tce_refill_lemmas_no_excise_n512``
-     - ``tce_refill_accept_no_excise_n512``,
-       ``tce_refill_feed_no_excise_n512``
+   * - Build
+     - Sizes
+     - Runs at each size
+   * - default
+     - N = 64, 128, 256 and 512
+     - ``tce_refill_lemmas``, ``tce_refill_accept``, ``tce_refill_feed``,
+       and ``tce_refill_excise`` at N = 64 to 256
+   * - ``EXCISION_EN = 0``
+     - N = 64, 128, 256 and 512
+     - ``tce_refill_lemmas_no_excise``, ``tce_refill_accept_no_excise``,
+       ``tce_refill_feed_no_excise``
 
-The figures proved are 112 cycles for acceptance on either channel, 72 idle
-feed cycles and 112 cycles between excision results at N = 64, which the
-sequencer proof assumes, and 448 cycles for acceptance and 240 idle feed
-cycles at N = 512. The ``NUM_BANKS = 1`` build has the same refill unit, so
-these runs cover it as well.
+The figures proved are 6 N/8 + 64 cycles for acceptance on either channel
+(112, 160, 256 and 448 cycles), 3 N/8 + 48 idle feed cycles (72, 96, 144
+and 240) and 6 N/8 + 64 cycles between excision results up to N = 256. The
+sequencer proof assumes the figures at N = 64. The ``NUM_BANKS = 1`` build
+has the same refill unit, so these runs cover it as well.
 
 The excision bound at N = 512 (448 cycles) is not proved, and it does not
 hold for every job stream that the harness allows. Its run, built like
@@ -1508,9 +1507,8 @@ streams stayed within the bound (at most 63, 114 and 226 cycles against
 112, 160 and 256). Whether ``tce_seq`` can offer such a stream at 4x4 is not
 known, and no top-level case has failed the assertion.
 
-At N = 128 and 256, and for the excision bound at N = 512, the contract
-assertions of ``tce_refill`` check the bounds in simulation only. The
-harness can also leave N free (``N_LOG`` = 4), which no run of ``make
+For the excision bound at N = 512, the contract assertion of ``tce_refill``
+is checked in simulation only. The harness can also leave N free (``N_LOG`` = 4), which no run of ``make
 formal`` uses, because its lemma run alone took six minutes when it was run
 once outside ``make formal``.
 
@@ -1692,8 +1690,10 @@ average of about 20, and the rows of those runs come from that run. With the
 four refill runs added instead, all 24 proofs and the bounded run passed in
 7 min 29 s (load average about 13). With the refill runs at N = 512 and in
 the ``EXCISION_EN = 0`` build added, all 41 proofs and the bounded run
-passed in 15 min 23 s (load average 5 to 10), and the rows of every refill
-run come from that run. With the detector, all 21 proofs of that time and the
+passed in 15 min 23 s (load average 5 to 10). With the refill runs at N =
+128 and 256 added as well, all 55 proofs and the bounded run passed in 21
+min 40 s (load average 5 to 10), and the rows of every refill run come
+from that run. With the detector, all 21 proofs of that time and the
 bounded run passed in 5 min 16 s (load average about 15), and the times of
 ``tce_seq`` and ``tce_seq_bound`` below come from that run. The older proofs took longer there than below
 (``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s). The ``abc
@@ -1788,51 +1788,107 @@ the k-induction model of ``tce_ingest_max``.
    * - ``tce_refill_accept``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 63 s
+     - 59 s
    * - ``tce_refill_feed``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 105 s
+     - 92 s
    * - ``tce_refill_excise``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 106 s
+     - 82 s
+   * - ``tce_refill_lemmas_n128``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 71 s
+   * - ``tce_refill_accept_n128``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 58 s
+   * - ``tce_refill_feed_n128``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 85 s
+   * - ``tce_refill_excise_n128``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 89 s
+   * - ``tce_refill_lemmas_n256``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 84 s
+   * - ``tce_refill_accept_n256``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 60 s
+   * - ``tce_refill_feed_n256``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 77 s
+   * - ``tce_refill_excise_n256``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 103 s
    * - ``tce_refill_lemmas_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 109 s
+     - 107 s
    * - ``tce_refill_accept_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 70 s
+     - 63 s
    * - ``tce_refill_feed_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 93 s
+     - 76 s
    * - ``tce_refill_lemmas_no_excise_n64``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 65 s
+     - 64 s
    * - ``tce_refill_accept_no_excise_n64``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 62 s
+     - 50 s
    * - ``tce_refill_feed_no_excise_n64``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 79 s
+     - 71 s
+   * - ``tce_refill_lemmas_no_excise_n128``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 70 s
+   * - ``tce_refill_accept_no_excise_n128``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 51 s
+   * - ``tce_refill_feed_no_excise_n128``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 70 s
+   * - ``tce_refill_lemmas_no_excise_n256``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 69 s
+   * - ``tce_refill_accept_no_excise_n256``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 53 s
+   * - ``tce_refill_feed_no_excise_n256``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 61 s
    * - ``tce_refill_lemmas_no_excise_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 79 s
+     - 77 s
    * - ``tce_refill_accept_no_excise_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 67 s
+     - 55 s
    * - ``tce_refill_feed_no_excise_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 82 s
+     - 64 s
    * - ``tce_xform_exp``
      - k-induction, depth 3
      - pass
