@@ -209,7 +209,7 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision and detector at reset | at most 1 dB worse | met at all 56 points, worst +0.77 dB (N = 64, 8 taps, 5 dB, four tones); every interferer tone flagged and no other tone | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at N = 64 (job acceptance on both channels, feed gap and block order, excision gap and order), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 32 proofs and the bounded run pass in 9 min 1 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
+| Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at every N in the default and `EXCISION_EN = 0` builds (job acceptance on both channels, feed gap and block order, excision gap and order up to N = 256), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 55 proofs and the bounded run pass in 21 min 40 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order with their tags, latency 2 N/8 + 32), every N, each stage and the reorder buffer against its model and the engine with the models | proved, unbounded | first word exactly 33, 53, 86 and 151 cycles after the first input word at N = 64, 128, 256 and 512 | `make formal` (`tce_xform_stages`, `tce_xform_reorder`, `tce_xform_chain_n64` to `tce_xform_chain_n512`) |
 | Whole engine with its real stages, N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
@@ -469,13 +469,26 @@ feature or check not yet built.
   with the real units, and `a_answer_window` in `tce_seq` checks it in every
   simulation case ("Sequencer" in the verification document).
 - Of the unit contracts that the sequencer proof assumes, the refill,
-  tapdet and engine ones and the detector's scan bound are proved. The refill contracts are proved at
-  N = 64 only, which is the size of the sequencer proof, and for the default
-  build. At N = 128 to 512 and in the `EXCISION_EN = 0` build their bounds
-  are checked by the assertions in simulation alone. The engine contract is
-  proved with every stage replaced by the control model that its own proof
-  checks it against. The real stages and the engine's own logic run together
-  only in the bounded run (`tce_xform_bmc`, N = 64, 64 cycles).
+  tapdet and engine ones and the detector's scan bound are proved. The
+  refill contracts are proved at every N in the default and
+  `EXCISION_EN = 0` builds (the `NUM_BANKS = 1` build has the same refill
+  unit), apart from the excision bound at N = 512, which does not hold
+  (next item). The engine contract is proved with every stage replaced by
+  the control model that its own proof checks it against. The real stages
+  and the engine's own logic run together only in the bounded run
+  (`tce_xform_bmc`, N = 64, 64 cycles).
+- The refill excision bound, 6 N/8 + 64 cycles (448 at N = 512), is
+  exceeded at N = 512. `tce_refill` alone, with random jobs on both
+  channels that keep the proof harness's rules, failed `a_excise_gap` in
+  two of eight seeds, with a result 450 cycles after its pass was accepted.
+  The pass waits behind forward, refill, interpolating, forward and
+  interpolating feeds, and each interpolating feed that follows a refill
+  feed leaves 12 idle engine cycles. That bench is not in the repository.
+  Whether `tce_seq` offers such a stream is not known, and no top-level
+  case has failed the assertion. The sequencer's answer window at N = 512
+  (481 cycles) is built on this figure (verification document, "Unit
+  contracts"), so its progress bound at that size is not established
+  either.
 - The tapdet noise proof assumes that at most 9 inverse blocks wait for their
   noise result, because the divider takes 10 cycles a request and its queue
   holds 8. `tce_seq_noise` proves the count against the sequencer at the
