@@ -340,7 +340,7 @@ time is the sum of its steps, on a machine shared with other jobs.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tce_out` | 19,654 | 2,703 | 33.6% | 1041.0 / 0.0 | 38.7 / 0.0 | 0 | 0 | 7.9 GB | 152 min |
+| `tce_out` | 19,406 | 2,701 | 33.9% | 1050.4 / 0.0 | 38.6 / 0.0 | 0 | 0 | 7.2 GB | 135 min |
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1394.1 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.6 GB | 76 min |
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
@@ -353,11 +353,9 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_refill_jobs` | 1,059 | 193 | 35.6% | 1696.6 / 0.0 | 50.8 / 0.0 | 0 | 0 | 1.3 GB | 32 min |
 | `tce_refill_reader` | 546 | 90 | 35.0% | 1883.6 / 0.0 | 44.2 / 0.0 | 0 | 0 | 1.2 GB | 6 min |
 
-The `tce_out` row was routed before the detector's flag counts reached
-header beat 1, so `tce_out` must be laid out again. The hold repair margin
-of `syn/config.mk` (20 ps) was added after the other rows were routed and
-before the `tce_layout_sdf` row. The first run of `tce_layout_sdf` routed
-with no DRC violation and +1,098.8 ps of setup slack, but one hold path from
+The hold repair margin of `syn/config.mk` (20 ps) was added before the
+`tce_layout_sdf` and `tce_out` rows and after the others were routed. The
+first run of `tce_layout_sdf` routed with no DRC violation and +1,098.8 ps of setup slack, but one hold path from
 a delay line's write counter to its register-file macro ended at -3.8 ps at
 BC. The margin was added for that, and the row above is the second run.
 
@@ -367,7 +365,6 @@ one a run had reached when the figures above were written.
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
 | `tce_seq` | 26,195 | stopped in placement when the detector changed the RTL, not started again |
-| `tce_out` | 19,406 | routed before the detector (above), not started again |
 | `tce_mem` | 25,782 | stopped in placement to free memory for the other runs |
 | `tce_ingest_ls` | 28,273 | not started |
 | `tce_csr` | 37,708 | not started |
@@ -416,9 +413,8 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 11 of its 21 runs on the current RTL, and
-  `tce_out` was routed before the detector changed it. The others are
-  listed in the Layout section, and the release needs every one of them
+- Layout (`make pnr`) has routed 12 of its 23 runs on the current RTL. The
+  others are listed in the Layout section, and the release needs every one of them
   routed with no negative slack, no DRC violation and no unrouted net.
 - The jammed-tone detector is 143,720 of the 221,768 cells of `tce_ingest`
   (`make synth UNIT=tce_ingest`), most of it the 64 squares and the per-tone
