@@ -305,10 +305,11 @@ exercise.
      - ``noise_only``, ``long_channel``, ``corner_precursor_wrap``,
        ``corner_all_saturated``, ``saturation_threshold``,
        ``erased_antenna``, ``interferers``, ``interferers_no_excision``,
-       ``excise_every_tone``, ``floor_sweep``, ``scale_floor_lmin``,
-       ``register_extremes``, ``ignored_inputs``
+       ``excise_every_tone``, ``excision_mix_n512``, ``floor_sweep``,
+       ``scale_floor_lmin``, ``register_extremes``, ``ignored_inputs``
      - the tap decision and its flags, the precursor window, saturation
-       only at -2048 and 2047, erasure and excision down to NO_TONES, the
+       only at -2048 and 2047, erasure and excision down to NO_TONES,
+       refill and interpolating feeds mixed in the passes at N = 512, the
        excision floor, output scaling, PRECURSOR and LMIN at 128, OUT_SCALE
        31, all-zero input, and map bits, training bits, saturated samples
        and erase flags that must be ignored
