@@ -473,18 +473,21 @@ feature or check not yet built.
   the control model that its own proof checks it against. The real stages
   and the engine's own logic run together only in the bounded run
   (`tce_xform_bmc`, N = 64, 64 cycles).
-- The refill excision bound, 6 N/8 + 64 cycles (448 at N = 512), is
-  exceeded at N = 512. `tce_refill` alone, with random jobs on both
-  channels that keep the proof harness's rules, failed `a_excise_gap` in
-  two of eight seeds, with a result 450 cycles after its pass was accepted.
-  The pass waits behind forward, refill, interpolating, forward and
-  interpolating feeds, and each interpolating feed that follows a refill
-  feed leaves 12 idle engine cycles. That bench is not in the repository.
-  Whether `tce_seq` offers such a stream is not known, and no top-level
-  case has failed the assertion. The sequencer's answer window at N = 512
-  (481 cycles) is built on this figure (verification document, "Unit
-  contracts"), so its progress bound at that size is not established
-  either.
+- The refill excision bound, 6 N/8 + 64 cycles (448 at N = 512), does not
+  hold at N = 512. A pass can wait behind up to three forward blocks and
+  three inverse feeds of the four LS job records, which is about 7 N/8
+  cycles, and an interpolating feed that follows a refill feed starts 12
+  cycles late because its read pipeline is 12 cycles longer. Directed
+  streams into `tce_refill` alone reach 450 cycles with three refill feeds
+  and 462 with refill, interpolating and refill feeds, against 126, 238 and
+  the bound at N = 128 and 256, and random streams failed `a_excise_gap` in
+  two of eight seeds. Those benches are not in the repository. At the top
+  level the sequencer keeps the queues shallower: 24 seeds at N = 512 with
+  BETA from 3 to 1,536 peaked at 416 cycles (`excision_mix_n512` holds the
+  seed that reached 416), and no case has failed the assertion. The
+  sequencer's answer window at N = 512 (481 cycles) rests on the 448
+  figure, so its progress bound at that size is not established. A bound
+  of about 7 N/8 + 18 cycles is argued, not proved.
 - The tapdet noise proof assumes that at most 9 inverse blocks wait for their
   noise result, because the divider takes 10 cycles a request and its queue
   holds 8. `tce_seq_noise` proves the count against the sequencer at the
