@@ -479,9 +479,9 @@ feature or check not yet built.
   cycles, and an interpolating feed that follows a refill feed starts 12
   cycles late because its read pipeline is 12 cycles longer. Directed
   streams into `tce_refill` alone reach 450 cycles with three refill feeds
-  and 462 with refill, interpolating and refill feeds, against 126, 238 and
-  the bound at N = 128 and 256, and random streams failed `a_excise_gap` in
-  two of eight seeds. Those benches are not in the repository. At the top
+  and 462 with refill, interpolating and refill feeds (126 and 238 at N =
+  128 and 256, within their bounds), and random streams failed
+  `a_excise_gap` in two of eight seeds. Those benches are not in the repository. At the top
   level the sequencer keeps the queues shallower: 24 seeds at N = 512 with
   BETA from 3 to 1,536 peaked at 416 cycles (`excision_mix_n512` holds the
   seed that reached 416), and no case has failed the assertion. The
