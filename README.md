@@ -213,7 +213,7 @@ requirements' own figures.
 | Engine contract of the sequencer proof (whole blocks in order with their tags, latency 2 N/8 + 32), every N, each stage and the reorder buffer against its model and the engine with the models | proved, unbounded | first word exactly 33, 53, 86 and 151 cycles after the first input word at N = 64, 128, 256 and 512 | `make formal` (`tce_xform_stages`, `tce_xform_reorder`, `tce_xform_chain_n64` to `tce_xform_chain_n512`) |
 | Whole engine with its real stages, N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
-| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 666,918 cells, 51 macros, worst setup slack +1,341 ps before placement, on the RTL before the detector | `make synth` |
+| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 827,992 cells, 51 macros, worst setup slack +1,135.4 ps before placement, from the PROCESS bank select to the detector's near GAMMA product | `make synth` |
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 221,768 cells, of which the detector 143,720, worst setup slack +314.8 ps before placement | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the RTL before the detector | `make netlist` (top-level case) |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the RTL before the detector | `make netlist` (reset check) |
@@ -241,7 +241,7 @@ estimate before placement, with no wires and no clock tree.
 
 ## Layout
 
-The whole block synthesizes to 666,918 cells (`make synth`), far more than
+The whole block synthesizes to 827,992 cells (`make synth`), far more than
 one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
 most of a run's memory, from 1.2 GB for 546 cells to 10.4 GB for 33,075
 in the runs below (0.3 to 0.6 GB per 1,000 cells in those of 13,000 cells
@@ -420,9 +420,8 @@ feature or check not yet built.
   (`make synth UNIT=tce_ingest`), most of it the 64 squares and the per-tone
   products of the scan front end, and it raises the block by about a fifth.
   Its worst setup slack before placement is +314.8 ps, from the PROCESS
-  bank select to the GAMMA * Pkept product. The whole-block figures of
-  `make synth` and the netlist checks of `make netlist` are those of the RTL
-  before the detector and must be measured again.
+  bank select to the GAMMA * Pkept product. With it the whole block is
+  827,992 cells (`make synth`), against 666,918 before it.
 - Paths between units are timed only against each unit's port delays, not
   end to end, because the whole block is never laid out as one.
 - An interferer at the edge of the used band costs more than 1 dB even
