@@ -90,10 +90,10 @@ Other targets:
 ### CI time
 
 CI aims at half an hour and must end well within 120 minutes on two cores.
-The last full run of `.ci/run`, with an empty HOME and build folder, 33
-formal runs, 30 mutant rows and 195 test runs (195 passed, 0 failed), took
-30 min 26 s at `JOBS=2` on an 8-core machine that was running three layout
-runs, an acceptance run and other jobs at the same time. An earlier run with
+The last full run of `.ci/run`, with an empty HOME and build folder, 56
+formal runs, 30 mutant rows and 206 test runs (206 passed, 0 failed), took
+29 min 10 s at `JOBS=2` on an 8-core machine that was running two layout
+runs and the whole-block netlist checks at the same time. An earlier run with
 21 formal runs and 154 test runs took 16 min 46 s under a lighter load. The
 step times below come from a still earlier run under a load average of
 about 15, with 11 proofs and 85 test runs.
@@ -105,7 +105,7 @@ about 15, with 11 proofs and 85 test runs.
 | 30 mutant rows, two at a time, with the eqy proof of M23 | 6 min 45 s | `make mutants` |
 | Every test, built with coverage | 4 min 5 s | `make test` |
 | Coverage figures of that run | 3 s | `make coverage-report` |
-| Whole run | 15 min 26 s (30 min 26 s in the last run) | `.ci/run` |
+| Whole run | 15 min 26 s (29 min 10 s in the last run) | `.ci/run` |
 
 Nearly all of it is spent in Verilator builds, because the longest test run
 takes about 6 s. The testbenches are compiled at `-O1`, which is much faster
