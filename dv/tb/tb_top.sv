@@ -218,6 +218,73 @@ module tb_top;
     rst_n <= 1'b1;
   endtask
 
+  // A reset that the tone source meets with a beat on the bus, as a source
+  // outside this reset domain can. The reset runs on its own, so that its
+  // length never depends on when the source sees TREADY.
+  bit hold_pending = 1'b0;
+  int hold_lost = 0;
+  longint hold_first_edge = 0;
+  longint hold_release_edge = -1;
+
+  // With LOST at 1 the next beat is presented with the reset, so it completes
+  // on the first reset edge and is lost, and the beat after it is held.
+  // Otherwise the next beat goes valid after the first reset edge.
+  task automatic do_resethold(input string line);
+    int cycles;
+    int lost;
+    if (field_count(
+            line
+        ) != 3 || $sscanf(
+            line, "%*s %d %d", cycles, lost
+        ) != 2 || cycles < 1 || lost < 0 || lost > 1 || cycles + lost < 2) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    if (sync_write || sync_release || hold_pending) begin
+      check(1'b0, $sformatf("%s meets a beat tied to another command", line));
+      return;
+    end
+    hold_pending = 1'b1;
+    hold_lost = lost;
+    hold_first_edge = longint'(cb.cycle) + 1;
+    hold_release_edge = -1;
+    u_dut.u_tb_sva.hold_through_reset = 1'b1;
+    rst_n <= 1'b0;
+    fork
+      begin
+        repeat (cycles) @(cb);
+        rst_n <= 1'b1;
+        hold_release_edge = longint'(cb.cycle);
+      end
+    join_none
+    if (lost == 0) @(cb);
+  endtask
+
+  // The held beat must be taken at the second edge after the release
+  task automatic send_through_reset(input logic [S_TUSER_W-1:0] tuser, input logic tlast,
+                                    input logic [S_TDATA_W-1:0] tdata);
+    u_source.send(tuser, tlast, tdata);
+    last_beat_edge = longint'(cb.cycle);
+    if (hold_lost > 0) begin
+      hold_lost--;
+      check(longint'(cb.cycle) == hold_first_edge, $sformatf(
+            "cycle %0d: the beat presented with the reset completed at edge %0d, not %0d",
+            cb.cycle,
+            cb.cycle,
+            hold_first_edge
+            ));
+      return;
+    end
+    hold_pending = 1'b0;
+    u_dut.u_tb_sva.hold_through_reset = 1'b0;
+    check(hold_release_edge >= 0 && longint'(cb.cycle) == hold_release_edge + 2, $sformatf(
+          "cycle %0d: the beat held through the reset was taken at edge %0d, release after %0d",
+          cb.cycle,
+          cb.cycle,
+          hold_release_edge
+          ));
+  endtask
+
   task automatic do_apbw(input string line);
     logic [APB_ADDR_W-1:0] addr;
     logic [APB_DATA_W-1:0] data;
@@ -640,6 +707,13 @@ module tb_top;
       if (line.len() == 0) continue;
       void'($sscanf(line, "%s", command));
 
+      if (hold_pending && command != "BEAT") begin
+        check(1'b0, $sformatf(
+              "line %0d: '%s' before the beat held through the reset", line_number, line));
+        hold_pending = 1'b0;
+        u_dut.u_tb_sva.hold_through_reset = 1'b0;
+      end
+
       if (first && command != "RESET") begin
         $display("NOTE script does not start with RESET, applying 8 reset cycles");
         u_source.release_bus();
@@ -674,7 +748,8 @@ module tb_top;
           end else begin
             void'($sscanf(tuser_text, "%h", tuser));
             void'($sscanf(tdata_text, "%h", tdata));
-            send_beat(tuser, tlast_text == "1", tdata);
+            if (hold_pending) send_through_reset(tuser, tlast_text == "1", tdata);
+            else send_beat(tuser, tlast_text == "1", tdata);
           end
         end
         "IDLE": begin
@@ -700,6 +775,7 @@ module tb_top;
         "IRQ": do_irq(line);
         "SYNCLAST": do_synclast(line);
         "APBWRESET": do_apbwreset(line);
+        "RESETHOLD": do_resethold(line);
         "APBWSYNC": do_apbwsync(line);
         "APBRSYNC": do_apbrsync(line);
         "TRACE": do_trace(line);
@@ -714,7 +790,7 @@ module tb_top;
     end
     $fclose(fd);
 
-    if (sync_write || sync_release)
+    if (sync_write || sync_release || hold_pending)
       check(1'b0, $sformatf("%s ends before its synchronized beat", path));
     if (!ended) begin
       check(1'b0, $sformatf("%s has no END", path));

@@ -83,9 +83,32 @@ module tce_tb_sva
   assert property (@(posedge i_clk) disable iff (!armed) i_rst_n |=> o_s_axis_tready || !i_rst_n)
   else fail("a_in_ready_run");
 
+  // Set by the bench while the tone source keeps a beat on the bus through a
+  // reset. TVALID in reset is then allowed, and the beat must hold.
+  bit hold_through_reset = 1'b0;
+
   a_in_quiet_reset :
-  assert property (@(posedge i_clk) disable iff (!armed) !i_rst_n |-> !i_s_axis_tvalid)
+  assert property (@(posedge i_clk) disable iff (!armed || hold_through_reset)
+      !i_rst_n |-> !i_s_axis_tvalid)
   else fail("a_in_quiet_reset");
+
+  a_in_hold_reset :
+  assert property (@(posedge i_clk) disable iff (!armed || !hold_through_reset)
+      i_s_axis_tvalid && !o_s_axis_tready |=>
+      i_s_axis_tvalid && $stable(
+      i_s_axis_tdata
+  ) && $stable(
+      i_s_axis_tuser
+  ) && $stable(
+      i_s_axis_tlast
+  ))
+  else fail("a_in_hold_reset");
+
+  a_in_release :
+  assert property (@(posedge i_clk) disable iff (!armed) i_rst_n && !$past(
+      i_rst_n
+  ) && i_s_axis_tvalid |-> !o_s_axis_tready ##1 (o_s_axis_tready || !i_rst_n))
+  else fail("a_in_release");
 
   a_in_hold :
   assert property (@(posedge i_clk) disable iff (!armed)

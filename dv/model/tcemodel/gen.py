@@ -124,9 +124,36 @@ class Generator:
         if margin is not None and margin < 1000:
             raise CaseError("APB access inside a packet with a short IDLE_LIMIT")
 
+    # a reset from op_reset that the source meets with a beat on the bus
+    held_reset = None
+
     def beat(self, tuser, tlast, tdata):
+        if self.held_reset is not None:
+            return self.beat_through_reset(tuser, tlast, tdata)
         event = self.block.beat(tuser, tlast, tdata)
         self.emit("BEAT %05x %d %048x" % (tuser, tlast, tdata))
+        self.last_causes = sum(1 for word in event.split() if word in CAUSE_NAMES)
+        return event
+
+    def beat_through_reset(self, tuser, tlast, tdata):
+        """The beats right after a RESETHOLD line.
+
+        A lost beat completes on the first reset edge, where the reset wins,
+        so the model never sees it. The held beat is taken at the second edge
+        after the reset and acts as any other beat.
+        """
+        hold = self.held_reset
+        between = [line for line in self.lines[hold["position"] + 1:] if not line.startswith("#")]
+        if len(between) != hold["sent"]:
+            raise CaseError("'%s' comes between a reset and the beat the source holds through it"
+                            % between[hold["sent"]])
+        self.emit("BEAT %05x %d %048x" % (tuser, tlast, tdata))
+        self.last_causes = 0
+        if hold["sent"] < hold["lost"]:
+            hold["sent"] += 1
+            return "lost"
+        self.held_reset = None
+        event = self.block.beat(tuser, tlast, tdata)
         self.last_causes = sum(1 for word in event.split() if word in CAUSE_NAMES)
         return event
 
@@ -458,7 +485,13 @@ class Generator:
         for entry in self.pending:
             entry["required"] = False
         self.pending = []
+        if self.held_reset is not None:
+            raise CaseError("a reset before the beat held through the reset before it")
         write = step.get("write")
+        source = step.get("source")
+        if source is not None:
+            self.reset_with_beat(step, source, write)
+            return
         if not write:
             self.block.reset()
             self.emit("RESET %d" % step.get("cycles", 4))
@@ -476,6 +509,27 @@ class Generator:
             self.block.reset()
         self.emit("APBWRESET %03x %08x %x %d %s %d" % (addr, data & 0xFFFFFFFF, strb, err, phase,
                                                       step.get("cycles", 4)))
+
+    def reset_with_beat(self, step, source, write):
+        """A reset that the tone source meets with a beat on the bus.
+
+        With `held` the next beat goes valid after the first reset edge and
+        is held until it is taken. With `streaming` the next beat completes
+        on the first reset edge, where it is lost, and the one after it is
+        held. A one-cycle reset leaves nothing to hold a beat through unless
+        a lost beat comes first.
+        """
+        lost = {"held": 0, "streaming": 1}.get(source)
+        cycles = int(step.get("cycles", 4))
+        if lost is None:
+            raise CaseError("reset source must be held or streaming, not %s" % source)
+        if write:
+            raise CaseError("a reset takes a write or a beat on the bus, not both")
+        if cycles < 2 - lost:
+            raise CaseError("a held beat needs a reset of two cycles or more")
+        self.block.reset()
+        self.held_reset = dict(lost=lost, sent=0, position=len(self.lines))
+        self.emit("RESETHOLD %d %d" % (cycles, lost))
 
     def op_write(self, step):
         self.apb_write(number(step["addr"]), number(step["data"]), number(step.get("strb", 15)),
