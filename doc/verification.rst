@@ -96,6 +96,20 @@ This relies on the two runs taking the same number of cycles, which holds
 because the run length of a packet never depends on its data, and the
 check of agreement on shared edges would show it if it did not.
 
+``RESETHOLD`` runs a reset while the tone source keeps a beat on the bus,
+as a source outside this reset domain can. The next ``BEAT`` is held valid
+from the first reset edge, or, with the lost flag set, completes on that
+edge, where the reset wins, and the ``BEAT`` after it is held. The reset
+runs its own count of cycles, and the testbench checks that the lost beat
+completed on the first reset edge and that the held beat was taken exactly
+at the second edge after release. While it runs, ``a_in_quiet_reset`` is
+off and ``a_in_hold_reset`` checks that the held beat keeps TVALID, TDATA,
+TUSER and TLAST through the reset. ``a_in_ready_reset`` and
+``a_in_release`` check TREADY low after every reset edge and at the first
+edge sampled high in every case. The model drops the lost beat and takes
+the held one after the reset as any other beat. Any other command between
+``RESETHOLD`` and its beats fails the case.
+
 A failing check names the line of ``script.txt`` that was running.
 
 A case that names several builds runs on each of them, so the generator
@@ -148,11 +162,15 @@ The other keys belong to the generator.
      - Effect
    * - ``reset``
      - ``cycles``, ``cuts_output``, ``write`` (``addr``, ``data``,
-       ``strb``, ``phase``)
+       ``strb``, ``phase``), ``source``
      - reset, then the model's reset values. With ``write``, the reset
        starts in the setup phase of that write, which then completes after
        the reset and acts, or with ``phase`` ``access`` on the edge that
-       completes it, where the reset wins.
+       completes it, where the reset wins. With ``source`` the next beat is
+       on the bus during the reset (see ``RESETHOLD``). ``held`` presents it
+       after the first reset edge and needs two cycles or more.
+       ``streaming`` presents it with the reset, so it completes on the
+       first reset edge and is lost, and holds the beat after it.
    * - ``config``
      - ``n_log``, ``cp_eighth``, ``nrx``, ``nss``, ``nsym``, ``niter``,
        ``precursor``, ``lmin``, ``out_scale``, ``beta``, ``long_ratio``,
@@ -362,14 +380,24 @@ exercise.
    * - Reset
      - ``reset_alone``, ``reset_mid_traffic``,
        ``reset_mid_traffic_registers``, ``reset_during_apb``,
-       ``reset_ingest_tail``, ``reset_inside_packet``
+       ``reset_ingest_tail``, ``reset_inside_packet``,
+       ``reset_held_start``, ``reset_held_stray``
      - one- to eight-cycle resets alone and in every bank state, each
        followed in the first cycle by an APB access or a start of packet,
        every register back at its reset value, a reset during an APB
        write, resets on every edge from a packet's last beat to past its
        queue edge and right after a claim, followed by the rest of the
        packet as stray beats, and a reset inside a packet whose remaining
-       beats then arrive and must each count as stray
+       beats then arrive and must each count as stray. A beat held valid
+       through a reset is taken at the second edge after release: a start
+       of packet held through resets of one, two and four cycles (with a
+       bank held by a stopped sink and a packet cut in ingest, with the
+       sink running and the previous packet's TLAST beat lost on the first
+       reset edge, and with nothing in the block) starts a packet whose
+       header carries the held beat's saturated and erased samples, and a
+       held beat of the first symbol, the second symbol and the TLAST beat
+       of a packet cut by the reset counts as stray, with no cause and no
+       claim
    * - Random traffic
      - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``,
        ``random_mix``, ``random_mix_no_excision``, ``random_mix_one_bank``,

@@ -268,8 +268,7 @@ module tb_top;
     if (hold_lost > 0) begin
       hold_lost--;
       check(longint'(cb.cycle) == hold_first_edge, $sformatf(
-            "cycle %0d: the beat presented with the reset completed at edge %0d, not %0d",
-            cb.cycle,
+            "cycle %0d: the beat presented with the reset completed here, not on the first reset edge at %0d",
             cb.cycle,
             hold_first_edge
             ));
@@ -278,8 +277,7 @@ module tb_top;
     hold_pending = 1'b0;
     u_dut.u_tb_sva.hold_through_reset = 1'b0;
     check(hold_release_edge >= 0 && longint'(cb.cycle) == hold_release_edge + 2, $sformatf(
-          "cycle %0d: the beat held through the reset was taken at edge %0d, release after %0d",
-          cb.cycle,
+          "cycle %0d: the beat held through the reset was taken here, the last reset edge was %0d",
           cb.cycle,
           hold_release_edge
           ));

@@ -516,10 +516,14 @@ feature or check not yet built.
   use these steps only where no packet can leave in between (sink stopped
   since before the packet, or everything waited out), and a new case must
   do the same.
-- No case drives TVALID during a reset, because the testbench's
-  `a_in_quiet_reset` check treats it as a stimulus error. A beat that the
-  tone source holds valid through a reset of the block, and that is then
-  taken after it, is therefore not in the suite.
+- A start of packet held valid through a reset (`reset_held_start`) always
+  starts a packet at the reset configuration, whose tone map is empty, so
+  the output shows the held beat's samples only through the header's
+  saturated and erased counts.
+- The interface specification says that an APB access ending on the first
+  reset edge completes on the bus and that the reset wins, but says nothing
+  of a tone beat on that edge. TREADY is still high there, and
+  `reset_held_start` and `reset_held_stray` take such a beat as lost.
 - The return to FREE after an abort on a beat other than the start of
   packet (for example TONE_DUP in mid-packet, FREE one edge after the beat)
   is read only once it has settled, because the testbench ties a read to
