@@ -142,6 +142,12 @@ accepts a transfer. ``o_m_axis_tlast`` and ``o_apb_pslverr`` are low and
 are not reset and are defined only while ``o_m_axis_tvalid`` is high. An
 output packet cut by reset is never resumed.
 
+``o_s_axis_tready`` is still high in the cycle before the first edge at
+which ``i_rst_n`` is sampled low, so a beat valid in that cycle completes its
+handshake at that edge. Reset wins at that edge, so the beat is lost with the
+rest of its packet. A source that keeps a beat valid through the reset has
+it taken at the second rising edge after release, as below.
+
 The first rising edge at which ``i_rst_n`` is sampled high raises
 ``o_s_axis_tready`` and ``o_apb_pready``. A beat or an APB access can
 therefore complete at the second rising edge after reset is released, and is

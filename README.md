@@ -520,10 +520,6 @@ feature or check not yet built.
   starts a packet at the reset configuration, whose tone map is empty, so
   the output shows the held beat's samples only through the header's
   saturated and erased counts.
-- The interface specification says that an APB access ending on the first
-  reset edge completes on the bus and that the reset wins, but says nothing
-  of a tone beat on that edge. TREADY is still high there, and
-  `reset_held_start` and `reset_held_stray` take such a beat as lost.
 - The return to FREE after an abort on a beat other than the start of
   packet (for example TONE_DUP in mid-packet, FREE one edge after the beat)
   is read only once it has settled, because the testbench ties a read to
