@@ -519,7 +519,9 @@ feature or check not yet built.
 - A start of packet held valid through a reset (`reset_held_start`) always
   starts a packet at the reset configuration, whose tone map is empty, so
   the output shows the held beat's samples only through the header's
-  saturated and erased counts.
+  saturated and erased counts. No case holds a beat through a reset that
+  also meets an APB write, because the generator and the testbench refuse
+  that combination.
 - The return to FREE after an abort on a beat other than the start of
   packet (for example TONE_DUP in mid-packet, FREE one edge after the beat)
   is read only once it has settled, because the testbench ties a read to
