@@ -41,6 +41,7 @@ REGISTER_WORDS = (("CFG0", 0x010), ("CFG1", 0x014), ("CFG2", 0x018), ("SIGMA2_FL
 INTERFERER_DB = 20.0
 INTERFERER_TONES = (1, 2, 3, 4)
 INTERFERENCE_PROFILE = 8
+EDGE_TONES = 4
 
 ACCURACY_LIMIT_DB = 0.5
 TAP_SHARE_LIMIT = 95.0
@@ -75,6 +76,9 @@ class Point:
     snr: float
     tones: int
     packets: int
+    # random: acceptance interferer; edge: interferer on the top tones of the
+    # positive band edge; erased: the same tones erased, no interferer
+    placement: str = "random"
 
     @property
     def size(self):
@@ -83,7 +87,10 @@ class Point:
     @property
     def name(self):
         base = "n%d_taps%d_snr%02d" % (self.size, self.taps, int(self.snr))
-        return base if not self.tones else base + "_jam%d" % self.tones
+        if not self.tones:
+            return base
+        suffix = dict(random="jam", edge="edge", erased="erase")[self.placement]
+        return base + "_%s%d" % (suffix, self.tones)
 
 
 # Stimulus and expected packets
@@ -97,6 +104,13 @@ class AcceptGenerator(gen.Generator):
 
 def point_seed(seed, point, *extra):
     return [seed, point.n_log, point.taps, int(round(point.snr * 10))] + list(extra)
+
+
+def edge_tones(used, count):
+    """The last `count` used tones below N/2, where the positive band ends."""
+    size = len(used)
+    positive = [int(k) for k in np.flatnonzero(used) if k < size // 2]
+    return positive[-count:]
 
 
 def generate(point, seed, folder, gamma=None, faded=False):
@@ -124,12 +138,20 @@ def generate(point, seed, folder, gamma=None, faded=False):
         response = stim.channel_taps(rng, NRX, NSS, point.taps, cfg.size)
         interferers = []
         tones = []
-        if point.tones:
+        erase = None
+        if point.tones and point.placement == "random":
             tone_rng = np.random.default_rng(point_seed(seed, point, index, point.tones, 7))
             tones = sorted(int(k) for k in tone_rng.choice(used, point.tones, replace=False))
             interferers = [(tones, INTERFERER_DB)]
+        elif point.placement == "edge":
+            tones = edge_tones(cfg.used(), point.tones)
+            interferers = [(tones, INTERFERER_DB)]
+        elif point.placement == "erased":
+            # erased in the first symbol on every antenna, so unknown on every link
+            erase = np.zeros((NSYM, 4, cfg.size), dtype=bool)
+            erase[0, :, edge_tones(cfg.used(), point.tones)] = True
         yi, yq, erase, truth = stim.receive(rng, cfg, response, point.snr, BACKOFF, interferers,
-                                            faded=faded)
+                                            erase=erase, faded=faded)
         double = algo.estimate_packet(cfg, yi, yq, erase, excision_en=True, double=True)
         records.append(dict(
             truth=truth.reshape(LINKS, cfg.size),
@@ -438,6 +460,41 @@ def interference_table(clean, jammed):
     return figures
 
 
+def edge_table(clean, edge, erased):
+    """Prints the band-edge points against their clean runs; no limit applies to them."""
+    print("Band-edge interferer, outside the acceptance points: %g dB interferer on the %d used tones"
+          % (INTERFERER_DB, EDGE_TONES))
+    print("below N/2 where the positive band ends (N = 64: 23 to 26, N = 512: 205 to 208), %d-tap profile,"
+          % INTERFERENCE_PROFILE)
+    print("and the same tones erased on every antenna with no interferer")
+    print("%5s %5s %8s %9s %9s %9s %8s %8s %8s %8s %9s %6s" % (
+        "N", "SNR", "channels", "clean dB", "edge dB", "erased dB", "edge", "erased", "edge dbl",
+        "eras dbl", "flagged", "false"))
+    for point in edge:
+        key = (point.n_log, point.snr)
+        reference, jammed = clean.get(key), edge[point]
+        blank = erased.get(key)
+        runs = [run for run in (reference, jammed, blank) if run is not None]
+        failed = [run["error"] for run in runs if run["error"]]
+        if len(runs) < 3 or failed:
+            reason = failed[0] if failed else "a run is missing"
+            print("%5d %5g  could not complete: %s" % (point.size, point.snr, reason))
+            continue
+        figures = jammed["detector"]
+        found = figures["interferer"] - figures["missed"]
+        print("%5d %5g %8d %9.2f %9.2f %9.2f %+8.2f %+8.2f %+8.2f %+8.2f %4d/%-4d %6d" % (
+            point.size, point.snr, point.packets * LINKS, db(reference["rtl"]), db(jammed["rtl"]),
+            db(blank["rtl"]), db(jammed["rtl"]) - db(reference["rtl"]),
+            db(blank["rtl"]) - db(reference["rtl"]),
+            db(jammed["double"]) - db(reference["double"]),
+            db(blank["double"]) - db(reference["double"]), found, figures["interferer"],
+            figures["false"]))
+    print("  edge, erased: %s NMSE less the clean run's; dbl: the same for the double-precision model"
+          % SOURCE[0])
+    print("  flagged: interferer antenna tones flagged by the detector; false: other tones flagged")
+    print()
+
+
 def detector_table(results):
     """Prints the detector's flags per point, from the model's flags and the header counts."""
     print("Interference detector: flagged tones per antenna, interferer tones missed, "
@@ -545,6 +602,49 @@ def summary(accuracy, taps, interference, incomplete):
 
 # Run
 
+def run_all(points, options, jobs):
+    results = {}
+    with multiprocessing.Pool(jobs) as pool:
+        for result in pool.imap_unordered(run_point, [(point, options) for point in points]):
+            results[result["point"]] = result
+            state = "could not complete" if result["error"] else "%.0f s" % result["seconds"]
+            print("  ran %-26s %s" % (result["point"].name, state), flush=True)
+    print()
+    return results
+
+
+def edge_run(args, snrs, packets, options, started):
+    clean_points = [Point(n_log, INTERFERENCE_PROFILE, snr, 0, packets)
+                    for n_log in SIZES for snr in snrs]
+    edge_points = [Point(n_log, INTERFERENCE_PROFILE, snr, EDGE_TONES, packets, "edge")
+                   for n_log in SIZES for snr in snrs]
+    erased_points = [Point(n_log, INTERFERENCE_PROFILE, snr, EDGE_TONES, packets, "erased")
+                     for n_log in SIZES for snr in snrs]
+    results = run_all(clean_points + edge_points + erased_points, options, args.jobs)
+
+    clean = {(p.n_log, p.snr): results[p] for p in clean_points}
+    erased = {(p.n_log, p.snr): results[p] for p in erased_points}
+    edge_table(clean, {p: results[p] for p in edge_points}, erased)
+    incomplete = [r for r in results.values() if r["error"]]
+    mismatched = [r for r in results.values()
+                  if not r["error"] and r["checks"] and (r["checks"][1] or r["mismatched"])]
+    print("acceptance figures: not measured, the band-edge points lie outside them")
+    same_settings = settings(results.values())
+    if args.model:
+        print("bit-exact: not checked, the model's output stands for the RTL's")
+    elif mismatched:
+        names = sorted(r["point"].name for r in mismatched)
+        print("bit-exact: %d of %d completed runs differ from the model (%s)"
+              % (len(mismatched), len(results) - len(incomplete), ", ".join(names)))
+    else:
+        print("bit-exact: every received packet of %d completed runs matches the model"
+              % (len(results) - len(incomplete)))
+    for result in sorted(incomplete, key=lambda r: r["point"].name):
+        print("could not complete: %s: %s" % (result["point"].name, result["error"]))
+    print("%d runs in %.0f s" % (len(results), time.time() - started))
+    return 1 if incomplete or mismatched or not same_settings else 0
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--channels", type=int, default=200,
@@ -564,6 +664,9 @@ def main(argv=None):
                         help="run the interference points and their clean runs only")
     parser.add_argument("--interference-snrs", default="all",
                         help="comma-separated SNR points of the interference run, or 'all'")
+    parser.add_argument("--edge", action="store_true",
+                        help="run only the band-edge interferer and erasure points and their clean "
+                             "runs, at the interference SNR points; no acceptance figure")
     args = parser.parse_args(argv)
 
     channels = 20 if args.quick else args.channels
@@ -589,7 +692,9 @@ def main(argv=None):
     print("interferer: %g dB above the signal, %s"
           % (INTERFERER_DB, "Rayleigh-faded per antenna and tone, same mean" if args.faded
              else "the same level on every antenna"))
-    if args.interference_only:
+    if args.edge:
+        print("band-edge points only, outside the acceptance points: no acceptance figure is measured")
+    elif args.interference_only:
         print("interference points only: accuracy and tap count on the %d-tap profile alone"
               % INTERFERENCE_PROFILE)
     print()
@@ -617,14 +722,10 @@ def main(argv=None):
 
     options = dict(run_dir=str(run_dir), seed=args.seed, binary=str(binary) if binary else None,
                    timeout=args.timeout, gamma=args.gamma, faded=args.faded)
+    if args.edge:
+        return edge_run(args, jam_snrs, packets, options, started)
     points = accuracy_points + extra_clean + jammed_points
-    with multiprocessing.Pool(args.jobs) as pool:
-        results = {}
-        for result in pool.imap_unordered(run_point, [(point, options) for point in points]):
-            results[result["point"]] = result
-            state = "could not complete" if result["error"] else "%.0f s" % result["seconds"]
-            print("  ran %-26s %s" % (result["point"].name, state), flush=True)
-    print()
+    results = run_all(points, options, args.jobs)
 
     accuracy = [results[p] for p in accuracy_points]
     clean = {(p.n_log, p.snr): results[p] for p in accuracy_points + extra_clean

@@ -12,6 +12,7 @@ from . import stim
 
 PROFILE_TAPS = (5, 8, 12)
 METHODS = ("ls", "conventional", "double", "fixed")
+WEAK_LEVELS = (0.125, 0.2, 0.22, 0.23, 0.24, 0.25, 0.26, 0.28, 0.3, 0.5, 1.0)
 
 
 def link_config(n_log, niter, beta):
@@ -264,23 +265,31 @@ def detector_clean_table(packets, seed):
 def detector_equal_tap_table(seed):
     """Clean tones flagged on channels of equal in-phase taps, one stream, four symbols."""
     print("Detector on equal-tap channels: one stream, four symbols, taps of equal amplitude and phase,")
-    print("tone rms at full scale / 8, one antenna; flagged tones without noise and at 30 dB")
-    print("%5s %5s %8s %8s" % ("N", "taps", "no noise", "30 dB"))
+    print("tone rms at full scale / 8, one antenna; flagged tones without noise and at 30 dB, and the")
+    print("bit-accurate NMSE in dB at 30 dB with GAMMA 0 and 12")
+    print("%5s %5s %8s %8s %8s %8s" % ("N", "taps", "no noise", "30 dB", "GAMMA 0", "GAMMA 12"))
     for n_log in (0, 3):
         cfg = algo.Config(n_log=n_log, nss=1, nsym=4, nrx=1)
         cfg.tone_map = stim.map_words(stim.standard_used(n_log))
         cfg.training = stim.random_training(np.random.default_rng([seed, 82]))
         size = cfg.size
+        used = cfg.used()
         for taps in sorted({1, 2, 4, 8, 12, 16, size // 16, size // 8, size // 4}):
             response = np.zeros((1, 1, size), dtype=complex)
             response[0, 0, :taps] = 1.0 / np.sqrt(taps)
             cells = []
             for snr in (300.0, 30.0):
                 rng = np.random.default_rng([seed, 83, n_log, taps])
-                yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0)
+                yi, yq, erase, truth = stim.receive(rng, cfg, response, snr, 8.0)
                 flags, _ = fixed.detect(yi[:, :1], yq[:, :1], erase[:, :1], cfg.used(), 4, 12)
                 cells.append(int(flags.sum()))
-            print("%5d %5d %8d %8d" % (size, taps, cells[0], cells[1]))
+            truth = truth[0, 0, used]
+            for gamma in (0, 12):
+                cfg.gamma = gamma
+                link = algo.estimate_packet(cfg, yi, yq, erase)["links"][0]
+                estimate = (link["out_i"] + 1j * link["out_q"]) * 2.0 ** -cfg.out_scale
+                cells.append(db(np.sum(np.abs(estimate[used] - truth) ** 2) / np.sum(np.abs(truth) ** 2)))
+            print("%5d %5d %8d %8d %8.2f %8.2f" % (size, taps, *cells))
     print()
 
 
@@ -354,6 +363,89 @@ def detector_erasure_table(packets, seed):
     print()
 
 
+def weak_antenna_table(packets, seed):
+    """Tones raised by a nearly silent antenna, and what the shared flags take from the others."""
+    print("Detector with a nearly silent antenna: 4x4, four symbols, 8-tap profile at 30 dB on")
+    print("antennas 0 to 2, antenna 3 replaced by Gaussian noise of the given rms in I and in Q,")
+    print("rounded to integers, GAMMA 12, %d packets per point" % packets)
+    print("%5s %6s %8s %8s %7s %7s %8s %9s" % ("N", "rms", "packets", "raised", "share", "tones",
+                                              "taken", "cost dB"))
+    for n_log in (0, 3):
+        cfg = algo.Config(n_log=n_log)
+        cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+        used = cfg.used()
+        figures = {level: dict(antennas=0, tones=0, taken=0, weak=0.0, plain=0.0, power=0.0)
+                   for level in WEAK_LEVELS}
+        for index in range(packets):
+            # every level scales the same draws, on the same channels
+            rng = np.random.default_rng([seed, 85, n_log, index])
+            cfg.training = stim.random_training(rng)
+            response = stim.channel_taps(rng, 4, 4, 8, cfg.size)
+            yi, yq, erase, truth = stim.receive(rng, cfg, response, 30.0, 8.0)
+            draws = rng.standard_normal((2, cfg.nsym, cfg.size))
+            plain_flags, _ = fixed.detect(yi, yq, erase, used, cfg.nsym, cfg.gamma)
+            plain_error = None
+            truth = truth.reshape(16, cfg.size)[:12, used]
+            for level in WEAK_LEVELS:
+                weak_i, weak_q = yi.copy(), yq.copy()
+                weak_i[:, 3] = np.rint(level * draws[0])
+                weak_q[:, 3] = np.rint(level * draws[1])
+                flags, detail = fixed.detect(weak_i, weak_q, erase, used, cfg.nsym, cfg.gamma)
+                figure = figures[level]
+                figure["antennas"] += int(detail[3]["own"].any())
+                figure["tones"] += int(detail[3]["own"].sum())
+                figure["taken"] += int(flags[:3].sum()) - int(plain_flags[:3].sum())
+                if np.array_equal(flags[:3], plain_flags[:3]):
+                    continue
+
+                # links of antennas 0 to 2 differ only by the shared flags
+                if plain_error is None:
+                    result = algo.estimate_packet(cfg, yi, yq, erase, double=True)
+                    estimate = np.array([link["response"] for link in result["links"][:12]])
+                    plain_error = float(np.sum(np.abs(estimate[:, used] - truth) ** 2))
+                result = algo.estimate_packet(cfg, weak_i, weak_q, erase, double=True)
+                estimate = np.array([link["response"] for link in result["links"][:12]])
+                figure["weak"] += float(np.sum(np.abs(estimate[:, used] - truth) ** 2))
+                figure["plain"] += plain_error
+                figure["power"] += float(np.sum(np.abs(truth) ** 2))
+        for level in WEAK_LEVELS:
+            figure = figures[level]
+            cost = "%+9.2f" % (db(figure["weak"]) - db(figure["plain"])) if figure["power"] else "%9s" % "-"
+            print("%5d %6.3f %8d %8d %6.1f%% %7d %8d %s" % (
+                cfg.size, level, packets, figure["antennas"], 100.0 * figure["antennas"] / packets,
+                figure["tones"], figure["taken"], cost))
+    print("  raised: packets whose antenna 3 raises a tone; tones: tones it raises; taken: tones")
+    print("  flagged on antennas 0 to 2 that they do not flag with antenna 3 at full signal")
+    print("  cost: NMSE of the links of antennas 0 to 2 less the same at full signal, over the packets")
+    print("  that lose a tone, double precision ('-' where no packet loses one)")
+    print()
+
+
+def noise_alone_table(packets, seed):
+    """False flags per tone on antennas that carry noise alone, per symbol count."""
+    print("Detector on noise alone: four antennas of Gaussian noise at 64 LSB rms in I and in Q,")
+    print("GAMMA 12, %d packets per point; raised: antenna tones raised by their own antenna;"
+          % packets)
+    print("flagged: antenna tones flagged after sharing; rates per antenna tone")
+    print("%5s %4s %10s %7s %10s %7s %10s" % ("N", "Nsym", "tones", "raised", "rate", "flagged",
+                                            "rate"))
+    for n_log in (0, 3):
+        for nsym in (1, 2, 4):
+            cfg = algo.Config(n_log=n_log, nsym=nsym)
+            cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+            tones = raised = flagged = 0
+            for index in range(packets):
+                rng = np.random.default_rng([seed, 87, n_log, nsym, index])
+                yi, yq, erase = stim.noise_only(rng, cfg)
+                flags, detail = fixed.detect(yi, yq, erase, cfg.used(), nsym, cfg.gamma)
+                raised += sum(int(figure["own"].sum()) for figure in detail)
+                flagged += int(flags.sum())
+                tones += 4 * int(cfg.used().sum())
+            print("%5d %4d %10d %7d %10.2e %7d %10.2e" % (cfg.size, nsym, tones, raised,
+                                                          raised / tones, flagged, flagged / tones))
+    print()
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--channels", type=int, default=20)
@@ -363,7 +455,14 @@ def main(argv=None):
     parser.add_argument("--no-interference", action="store_true")
     parser.add_argument("--detector", action="store_true",
                         help="only the jammed-tone detector tables, with --channels packets per point")
+    parser.add_argument("--weak-antenna", action="store_true",
+                        help="only the tables of antennas without signal (nearly silent, and noise "
+                             "alone), with --channels packets per point")
     args = parser.parse_args(argv)
+    if args.weak_antenna:
+        weak_antenna_table(args.channels, args.seed)
+        noise_alone_table(args.channels, args.seed)
+        return 0
     if args.detector:
         packets = max(1, -(-args.channels // 16))
         detector_level_table(packets, args.seed)
