@@ -371,10 +371,12 @@ to E9 (second table). The detector was then built as changed for both.
        ``make model MODEL_ARGS=--detector``
 
 Four adjacent interferer tones at a fixed +20 dB on every antenna, at 0, 10
-and 30 dB and N = 64 and 512, were all flagged with no clean tone flagged.
-Interferers at DC and at the band edges, including a flagged run that wraps
-through k = 0, were handled as specified once D1 is fixed. A noise-only
-antenna with two or four symbols flagged no tone, the detector cannot take K
+and 30 dB and N = 64 and 512, were all flagged with no clean tone flagged
+(interferer table of ``make model MODEL_ARGS=--detector``). Interferers at
+DC and at the band edges, including a flagged run that wraps through k = 0,
+were handled as specified once D1 is fixed. A noise-only antenna with two or
+four symbols flagged no tone (noise-alone table of ``make model
+MODEL_ARGS=--weak-antenna``), the detector cannot take K
 to zero with a threshold of at least 1, erasures on the same or other tones
 gave the specified result, every sum fits its width at the largest inputs,
 and the cycle cost recomputes as the proposal gives it (1,225 of 1,280 cycles
@@ -425,16 +427,20 @@ rows follow.
        ``tce_seq``
    * - E3
      - An interferer at a band edge costs more than 1 dB even when every
-       jammed tone is flagged: tones 23 to 26 at N = 64, 4x4 and 30 dB cost
-       +6.79 dB in the model, and erasing the same tones with no interferer
-       costs +6.90 dB. The loss is that of estimating unknown tones at the
-       edge of the used band, not of the detector. The acceptance points
-       draw the interferer tones at random.
+       jammed tone is flagged. Tones 23 to 26 at N = 64, 4x4 and 30 dB cost
+       +6.93 dB in the bit-accurate model, and erasing the same tones with
+       no interferer costs +6.92 dB (the review's own run, on other
+       channels, gave +6.79 and +6.90 dB). The cost passes 1 dB from 15 dB
+       SNR at N = 64, and at N = 512 (tones 205 to 208) from 25 dB, with
+       +1.46 dB at 30 dB. The loss is that of estimating unknown tones at
+       the edge of the used band, not of the detector. The acceptance
+       points draw the interferer tones at random.
      - medium
      - Not fixed. The verification plan states how the acceptance runs
        place the tones, and the band-edge case is a known issue whose
        remedy lies in the estimate of edge tones.
-     - none yet (known issue)
+     - ``make accept ACCEPT_ARGS="--model --edge"`` (known issue, outside
+       the acceptance points)
    * - E4
      - A clean channel that fits the prefix can still lose its estimate: 12
        or 16 equal in-phase taps at N = 64, 1x1, 30 dB flag two or four
@@ -443,16 +449,22 @@ rows follow.
      - medium
      - Not fixed. The specification's limits give the cost and name
        ``GAMMA`` = 0 as the way to avoid it, and it is a known issue.
-     - ``detect_equal_taps`` (16 taps, four flagged)
+     - ``detect_equal_taps`` (16 taps, four flagged), and the equal-tap
+       table of ``make model MODEL_ARGS=--detector`` for the NMSE (-33.6 and
+       -33.8 dB at ``GAMMA`` = 0, -0.1 and -0.2 dB at 12)
    * - E5
-     - An antenna that carries almost nothing (noise at 0.25 LSB rms) raises
-       tones on about 5% of antennas at N = 64 and 13% at N = 512, and the
-       shared flags take those tones from the other antennas too.
+     - An antenna that carries almost nothing (noise at 0.25 LSB rms in I
+       and in Q, four symbols) raises tones on 5.3% of such antennas at N =
+       64 and 13.4% at N = 512, and the shared flags take those tones from
+       the other antennas too. The rate peaks sharply near that level. At
+       0.24 LSB it is 6.1% and 27.4%, and at 0.2 LSB or below and 0.5 LSB
+       or above no tone is raised.
      - low
      - Not fixed, a known issue. A floor on the censored mean (for example
        ``Pkept >= Nsym * Nkept``) was proposed and not tried.
-     - none yet (known issue). The nearly silent antenna of
-       ``detect_corners`` is that of D5, which raises nothing.
+     - ``make model MODEL_ARGS="--weak-antenna --channels 2000"`` (known
+       issue). The nearly silent antenna of ``detect_corners`` is that of
+       D5, which raises nothing.
    * - E6
      - A tone with no kept neighbour 4 to 7 tones away is never raised, so a
        map that uses every eighth tone turns the detector off, and an
@@ -465,8 +477,12 @@ rows follow.
      - The one-symbol false-flag rate was given as 1.5e-5 per tone. Noise
        alone gives 2.4e-5 at N = 64 and 1.1e-5 at N = 512.
      - low
-     - The rate is given per N.
-     - ``make model MODEL_ARGS=--detector``
+     - The rate is given per N. Measured again, one symbol raises 4.1e-5 of
+       the antenna tones at N = 64 (17 of 416,000) and 9.0e-6 at N = 512,
+       and because a raised tone is flagged on every antenna, four times as
+       many antenna tones are flagged.
+     - ``make model MODEL_ARGS="--weak-antenna --channels 2000"`` (noise
+       alone table)
    * - E8
      - The plan did not say that the first two window shifts of an antenna
        test nothing, so a test could read stale window entries.

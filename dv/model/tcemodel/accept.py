@@ -147,7 +147,7 @@ def generate(point, seed, folder, gamma=None, faded=False):
             tones = edge_tones(cfg.used(), point.tones)
             interferers = [(tones, INTERFERER_DB)]
         elif point.placement == "erased":
-            # erased in the first symbol on every antenna, so unknown on every link
+            # one erased symbol is enough to make a tone unknown on every link
             erase = np.zeros((NSYM, 4, cfg.size), dtype=bool)
             erase[0, :, edge_tones(cfg.used(), point.tones)] = True
         yi, yq, erase, truth = stim.receive(rng, cfg, response, point.snr, BACKOFF, interferers,
@@ -462,32 +462,31 @@ def interference_table(clean, jammed):
 
 def edge_table(clean, edge, erased):
     """Prints the band-edge points against their clean runs; no limit applies to them."""
+    tones = ", ".join("%d to %d at N = %d" % (ends[0], ends[-1], 64 << n_log)
+                      for n_log in SIZES
+                      for ends in [edge_tones(stim.standard_used(n_log), EDGE_TONES)])
     print("Band-edge interferer, outside the acceptance points: %g dB interferer on the %d used tones"
           % (INTERFERER_DB, EDGE_TONES))
-    print("below N/2 where the positive band ends (N = 64: 23 to 26, N = 512: 205 to 208), %d-tap profile,"
-          % INTERFERENCE_PROFILE)
+    print("where the positive band ends (%s), %d-tap profile," % (tones, INTERFERENCE_PROFILE))
     print("and the same tones erased on every antenna with no interferer")
     print("%5s %5s %8s %9s %9s %9s %8s %8s %8s %8s %9s %6s" % (
         "N", "SNR", "channels", "clean dB", "edge dB", "erased dB", "edge", "erased", "edge dbl",
         "eras dbl", "flagged", "false"))
-    for point in edge:
+    for point, jammed in edge.items():
         key = (point.n_log, point.snr)
-        reference, jammed = clean.get(key), edge[point]
-        blank = erased.get(key)
-        runs = [run for run in (reference, jammed, blank) if run is not None]
-        failed = [run["error"] for run in runs if run["error"]]
-        if len(runs) < 3 or failed:
-            reason = failed[0] if failed else "a run is missing"
-            print("%5d %5g  could not complete: %s" % (point.size, point.snr, reason))
+        reference, erasure = clean[key], erased[key]
+        failed = [run["error"] for run in (reference, jammed, erasure) if run["error"]]
+        if failed:
+            print("%5d %5g  could not complete: %s" % (point.size, point.snr, failed[0]))
             continue
         figures = jammed["detector"]
         found = figures["interferer"] - figures["missed"]
         print("%5d %5g %8d %9.2f %9.2f %9.2f %+8.2f %+8.2f %+8.2f %+8.2f %4d/%-4d %6d" % (
             point.size, point.snr, point.packets * LINKS, db(reference["rtl"]), db(jammed["rtl"]),
-            db(blank["rtl"]), db(jammed["rtl"]) - db(reference["rtl"]),
-            db(blank["rtl"]) - db(reference["rtl"]),
+            db(erasure["rtl"]), db(jammed["rtl"]) - db(reference["rtl"]),
+            db(erasure["rtl"]) - db(reference["rtl"]),
             db(jammed["double"]) - db(reference["double"]),
-            db(blank["double"]) - db(reference["double"]), found, figures["interferer"],
+            db(erasure["double"]) - db(reference["double"]), found, figures["interferer"],
             figures["false"]))
     print("  edge, erased: %s NMSE less the clean run's; dbl: the same for the double-precision model"
           % SOURCE[0])

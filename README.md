@@ -426,16 +426,21 @@ feature or check not yet built.
   end to end, because the whole block is never laid out as one.
 - An interferer at the edge of the used band costs more than 1 dB even
   when the detector flags every jammed tone, because flagged edge tones are
-  estimated from one side. In the model, tones 23 to 26 at N = 64, 4x4 and
-  30 dB cost +6.79 dB, about what erasing the same tones costs with no
-  interferer. The acceptance runs draw the interferer tones at random, and
-  no acceptance run places them at the edge (review table, E3). The figure
-  comes from a model run of the review that no make target repeats.
-- An antenna that carries almost nothing (noise at 0.25 LSB rms) raises
-  tones on about 5% of antennas at N = 64 and 13% at N = 512 in the model,
-  and the shared flags remove those tones from the other antennas (review
-  table, E5). These rates come from a model run of the review that no make
-  target repeats, and no test case has such an antenna.
+  estimated from one side. In the bit-accurate model at 4x4, tones 23 to 26
+  at N = 64 cost +6.93 dB at 30 dB and more than 1 dB from 15 dB up, and
+  tones 205 to 208 at N = 512 cost +1.46 dB at 30 dB and more than 1 dB
+  from 25 dB up. Erasing the same tones with no interferer costs the same
+  to within 0.05 dB (`make accept ACCEPT_ARGS="--model --edge"`, 208
+  channels per point). The acceptance runs draw the interferer tones at
+  random, and no acceptance run places them at the edge (review table, E3).
+- An antenna that carries almost nothing raises tones, and the shared flags
+  remove those tones from the other antennas (review table, E5). With
+  noise at 0.25 LSB rms in I and in Q and four symbols, 5.3% of such
+  antennas raise a tone at N = 64 and 13.4% at N = 512, and at 0.24 LSB
+  6.1% and 27.4% (`make model MODEL_ARGS="--weak-antenna --channels
+  2000"`). The other antennas' links lose 0.2 dB at N = 64 and 0.02 dB at
+  N = 512 on the packets that lose a tone, in double precision. No test
+  case has such an antenna.
 - The detector flags the main lobe of a clean channel of equal taps spread
   over 12 or more taps at N = 64 or 32 or more at N = 512, at 2 to 8 tones
   (`make model MODEL_ARGS=--detector`), and the estimate of such a channel
