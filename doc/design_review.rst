@@ -428,19 +428,19 @@ rows follow.
    * - E3
      - An interferer at a band edge costs more than 1 dB even when every
        jammed tone is flagged. Tones 23 to 26 at N = 64, 4x4 and 30 dB cost
-       +6.93 dB in the bit-accurate model, and erasing the same tones with
-       no interferer costs +6.92 dB (the review's own run, on other
-       channels, gave +6.79 and +6.90 dB). The cost passes 1 dB from 15 dB
-       SNR at N = 64, and at N = 512 (tones 205 to 208) from 25 dB, with
-       +1.46 dB at 30 dB. The loss is that of estimating unknown tones at
-       the edge of the used band, not of the detector. The acceptance
-       points draw the interferer tones at random.
+       +6.93 dB, and erasing the same tones with no interferer costs
+       +6.92 dB (the review's own model run, on other channels, gave +6.79
+       and +6.90 dB). The cost passes 1 dB from 15 dB SNR at N = 64, and at
+       N = 512 (tones 205 to 208) from 25 dB, with +1.46 dB at 30 dB. The
+       loss is that of estimating unknown tones at the edge of the used
+       band, not of the detector. The acceptance points draw the interferer
+       tones at random.
      - medium
      - Not fixed. The verification plan states how the acceptance runs
        place the tones, and the band-edge case is a known issue whose
        remedy lies in the estimate of edge tones.
-     - ``make accept ACCEPT_ARGS="--model --edge"`` (known issue, outside
-       the acceptance points)
+     - ``make accept ACCEPT_ARGS=--edge`` on the RTL, and with ``--model``
+       on the model alone (known issue, outside the acceptance points)
    * - E4
      - A clean channel that fits the prefix can still lose its estimate: 12
        or 16 equal in-phase taps at N = 64, 1x1, 30 dB flag two or four

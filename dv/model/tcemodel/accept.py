@@ -490,7 +490,8 @@ def edge_table(clean, edge, erased):
             figures["false"]))
     print("  edge, erased: %s NMSE less the clean run's; dbl: the same for the double-precision model"
           % SOURCE[0])
-    print("  flagged: interferer antenna tones flagged by the detector; false: other tones flagged")
+    print("  flagged: interferer antenna tones that the model's detector flags; false: other tones")
+    print("  it flags")
     print()
 
 

@@ -426,13 +426,14 @@ feature or check not yet built.
   end to end, because the whole block is never laid out as one.
 - An interferer at the edge of the used band costs more than 1 dB even
   when the detector flags every jammed tone, because flagged edge tones are
-  estimated from one side. In the bit-accurate model at 4x4, tones 23 to 26
-  at N = 64 cost +6.93 dB at 30 dB and more than 1 dB from 15 dB up, and
-  tones 205 to 208 at N = 512 cost +1.46 dB at 30 dB and more than 1 dB
-  from 25 dB up. Erasing the same tones with no interferer costs the same
-  to within 0.05 dB (`make accept ACCEPT_ARGS="--model --edge"`, 208
-  channels per point). The acceptance runs draw the interferer tones at
-  random, and no acceptance run places them at the edge (review table, E3).
+  estimated from one side. At 4x4 with 208 channels per point, tones 23
+  to 26 at N = 64 cost +6.93 dB at 30 dB and more than 1 dB from 15 dB up,
+  and tones 205 to 208 at N = 512 cost +1.46 dB at 30 dB and more than
+  1 dB from 25 dB up. Erasing the same tones with no interferer costs the
+  same to within 0.05 dB (`make accept ACCEPT_ARGS=--edge` on the RTL,
+  bit-exact against the model, and the same figures with `--model
+  --edge`). The acceptance runs draw the interferer tones at random, and
+  no acceptance run places them at the edge (review table, E3).
 - An antenna that carries almost nothing raises tones, and the shared flags
   remove those tones from the other antennas (review table, E5). With
   noise at 0.25 LSB rms in I and in Q and four symbols, 5.3% of such
