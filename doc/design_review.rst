@@ -387,8 +387,10 @@ only when it also exceeds the threshold against the mean of its kept
 neighbours 4 to 7 tones away on either side, and a tone raised on any antenna
 is flagged on every antenna. In the model's acceptance points it meets the
 interference figure at all 56 points with a fixed and with a per-antenna
-faded interferer (worst +0.77 dB), and flags no clean tone with one, two or
-four streams at four symbols. Clean channels of 12 or more equal taps at N =
+faded interferer (worst +0.77 dB, ``make accept`` and ``make accept
+ACCEPT_ARGS="--model --faded --interference-only"``), and flags no clean
+tone with one, two or four streams at four symbols (``make model
+MODEL_ARGS=--detector``). Clean channels of 12 or more equal taps at N =
 64 are still flagged at a few tones of their main lobe. The revised rule
 costs 88 cycles at N = 64 (1,237 of 1,280 in the worst case) in the plan,
 and 86 cycles as built.
