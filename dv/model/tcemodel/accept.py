@@ -569,12 +569,14 @@ def verdict(incomplete, failed):
 
 
 def summary(accuracy, taps, interference, incomplete):
+    missed = 0
     if accuracy:
         worst = max(accuracy, key=lambda item: abs(item[0]))
         failed = [item for item in accuracy if abs(item[0]) > ACCURACY_LIMIT_DB]
         print("accuracy: %s, %d of %d points beyond %g dB, largest difference %+.2f dB at %s"
               % (verdict(incomplete, failed), len(failed), len(accuracy), ACCURACY_LIMIT_DB,
                  worst[0], describe(worst[1])))
+        missed += bool(failed)
     else:
         print("accuracy: not measured")
 
@@ -587,6 +589,7 @@ def summary(accuracy, taps, interference, incomplete):
               "lowest point %.1f%% at %s"
               % (verdict(incomplete, share < TAP_SHARE_LIMIT), agree, trials, share, TAP_SHARE_LIMIT,
                  trials - agree, 100.0 * worst[0] / worst[1], describe(worst[2])))
+        missed += share < TAP_SHARE_LIMIT
     else:
         print("tap count: not measured")
 
@@ -596,8 +599,30 @@ def summary(accuracy, taps, interference, incomplete):
         print("interference: %s, %d of %d points above %g dB, largest degradation %+.2f dB at %s"
               % (verdict(incomplete, failed), len(failed), len(interference), INTERFERENCE_LIMIT_DB,
                  worst[0], describe(worst[1])))
+        missed += bool(failed)
     else:
         print("interference: not measured")
+    return 1 if missed else 0
+
+
+def bit_exact_verdict(results, model, started):
+    """Print the bit-exact verdict and the incomplete runs, and return 1 if either fails."""
+    incomplete = [r for r in results.values() if r["error"]]
+    mismatched = [r for r in results.values()
+                  if not r["error"] and r["checks"] and (r["checks"][1] or r["mismatched"])]
+    if model:
+        print("bit-exact: not checked, the model's output stands for the RTL's")
+    elif mismatched:
+        names = sorted(r["point"].name for r in mismatched)
+        print("bit-exact: %d of %d completed runs differ from the model (%s)"
+              % (len(mismatched), len(results) - len(incomplete), ", ".join(names)))
+    else:
+        print("bit-exact: every received packet of %d completed runs matches the model"
+              % (len(results) - len(incomplete)))
+    for result in sorted(incomplete, key=lambda r: r["point"].name):
+        print("could not complete: %s: %s" % (result["point"].name, result["error"]))
+    print("%d runs in %.0f s" % (len(results), time.time() - started))
+    return 1 if incomplete or mismatched else 0
 
 
 # Run
@@ -625,24 +650,9 @@ def edge_run(args, snrs, packets, options, started):
     clean = {(p.n_log, p.snr): results[p] for p in clean_points}
     erased = {(p.n_log, p.snr): results[p] for p in erased_points}
     edge_table(clean, {p: results[p] for p in edge_points}, erased)
-    incomplete = [r for r in results.values() if r["error"]]
-    mismatched = [r for r in results.values()
-                  if not r["error"] and r["checks"] and (r["checks"][1] or r["mismatched"])]
     print("acceptance figures: not measured, the band-edge points lie outside them")
     same_settings = settings(results.values())
-    if args.model:
-        print("bit-exact: not checked, the model's output stands for the RTL's")
-    elif mismatched:
-        names = sorted(r["point"].name for r in mismatched)
-        print("bit-exact: %d of %d completed runs differ from the model (%s)"
-              % (len(mismatched), len(results) - len(incomplete), ", ".join(names)))
-    else:
-        print("bit-exact: every received packet of %d completed runs matches the model"
-              % (len(results) - len(incomplete)))
-    for result in sorted(incomplete, key=lambda r: r["point"].name):
-        print("could not complete: %s: %s" % (result["point"].name, result["error"]))
-    print("%d runs in %.0f s" % (len(results), time.time() - started))
-    return 1 if incomplete or mismatched or not same_settings else 0
+    return 1 if bit_exact_verdict(results, args.model, started) or not same_settings else 0
 
 
 def main(argv=None):
@@ -737,23 +747,9 @@ def main(argv=None):
     detector_table(list(results.values()))
 
     incomplete = [r for r in results.values() if r["error"]]
-    mismatched = [r for r in results.values()
-                  if not r["error"] and r["checks"] and (r["checks"][1] or r["mismatched"])]
-    summary(accuracy_figures, tap_figures, interference_figures, incomplete)
+    missed = summary(accuracy_figures, tap_figures, interference_figures, incomplete)
     same_settings = settings(results.values())
-    if args.model:
-        print("bit-exact: not checked, the model's output stands for the RTL's")
-    elif mismatched:
-        names = sorted(r["point"].name for r in mismatched)
-        print("bit-exact: %d of %d completed runs differ from the model (%s)"
-              % (len(mismatched), len(results) - len(incomplete), ", ".join(names)))
-    else:
-        print("bit-exact: every received packet of %d completed runs matches the model"
-              % (len(results) - len(incomplete)))
-    for result in sorted(incomplete, key=lambda r: r["point"].name):
-        print("could not complete: %s: %s" % (result["point"].name, result["error"]))
-    print("%d runs in %.0f s" % (len(results), time.time() - started))
-    return 1 if incomplete or not same_settings else 0
+    return 1 if bit_exact_verdict(results, args.model, started) or missed or not same_settings else 0
 
 
 if __name__ == "__main__":

@@ -76,8 +76,8 @@ Other targets:
 | `make lint` | Verilator -Wall and slang on the default, `EXCISION_EN=0` and `NUM_BANKS=1` builds, and the C register header compiled as C99 with warnings as errors |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | model self-test, `tb_xform`, `tb_tapdet` and every case of `dv/tests/cases` on its builds, built with coverage |
-| `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate); `MODEL_ARGS=--detector` gives the jammed-tone detector's tables instead |
-| `make accept` | acceptance runs on the RTL (long, outside CI); `ACCEPT_ARGS=--model` runs the same points on the bit-accurate model alone, with no build |
+| `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate); `MODEL_ARGS=--detector` gives the jammed-tone detector's tables instead, and `MODEL_ARGS=--weak-antenna` the flag rates of an antenna that carries almost nothing |
+| `make accept` | acceptance runs on the RTL (long, outside CI), failing on a missed figure, a run that differs from the bit-accurate model or one that does not complete; `ACCEPT_ARGS=--model` runs the same points on the model alone, with no build, and `ACCEPT_ARGS=--edge` runs interferers at the band edge instead, outside the acceptance points |
 | `make synth` | ASAP7 synthesis and timing at 320 MHz (`UNIT=tce_xform` for the engine alone) |
 | `make pnr` | the OpenROAD flow to routing for one run of the layout plan (`UNIT=...`), then `syn/report.py` |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
@@ -444,8 +444,10 @@ feature or check not yet built.
   case has such an antenna.
 - The detector flags the main lobe of a clean channel of equal taps spread
   over 12 or more taps at N = 64 or 32 or more at N = 512, at 2 to 8 tones
-  (`make model MODEL_ARGS=--detector`), and the estimate of such a channel
-  is lost (NMSE near 0 dB, `detect_equal_taps`). `GAMMA` = 0 avoids it. The
+  (`make model MODEL_ARGS=--detector`, whose table also gives the NMSE),
+  and the estimate of such a channel is lost (-0.1 dB against -33.6 dB at
+  `GAMMA` = 0 for 12 taps at N = 64). `detect_equal_taps` checks the flags
+  on the RTL. `GAMMA` = 0 avoids it. The
   exponential profiles gave no flag with four symbols.
 - A tone with no kept neighbour four to seven tones away is never flagged,
   so a tone map that uses every eighth tone turns the detector off, and an
