@@ -363,6 +363,10 @@ class Runner:
             self.record(Result(name, "FAIL", error, "build"))
             return
         vectors, error = generate_future.result()
+        known = spec.get("known_issue", "")
+        if vectors is None and known:
+            self.record(Result(name, "KNOWN", f"{error}  (known issue: {known})", "setup", known))
+            return
         if vectors is None:
             self.record(Result(name, "FAIL", error, "setup"))
             return

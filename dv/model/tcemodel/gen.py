@@ -34,6 +34,12 @@ CLEAR_COUNTERS = 2
 STRAY_COUNTER = block_model.COUNTER_NAMES.index("STRAY")
 CAUSE_NAMES = block_model.COUNTER_NAMES[:block_model.CAUSE_NO_BANK]
 
+# Script commands that take no edges, and those whose length has no bound
+UNTIMED = {"#", "SINK", "LATSTART", "TRACECHECK", "APBWSYNC", "APBRSYNC", "SYNCLAST"}
+UNBOUNDED = {"POLL", "WAITOUT", "LATCHECK", "TRACE", "APBWRESET", "END"}
+LEAVE_MARGIN = 2
+SYNC_SLACK = 16
+
 
 class CaseError(Exception):
     pass
@@ -59,6 +65,7 @@ class Generator:
         self.sink = 100
         self.output_cut = False
         self.last_causes = 0
+        self.bank_doubt = False
 
     # Script lines
 
@@ -80,6 +87,7 @@ class Generator:
         if expect_err is not None and expect_err != err:
             raise CaseError("write %03x: case expects PSLVERR %d, model gives %d" % (addr, expect_err, err))
         self.emit("APBW %03x %08x %x %d" % (addr, data & 0xFFFFFFFF, strb, err))
+        self.check_clear("write of %03x" % addr, addr, data, strb)
 
     def apb_read(self, addr, check_mask=0xFFFFFFFF):
         addr &= 0xFFC
@@ -106,6 +114,9 @@ class Generator:
         addr &= 0xFFC
         if addr != 0x00C:
             return self.block.read(addr)
+        if self.bank_doubt:
+            raise CaseError("STATUS read while the bank numbers depend on when a packet left the "
+                            "output")
         block = self.block
         value = known = 0
         for bank in range(2):
@@ -125,10 +136,151 @@ class Generator:
             raise CaseError("APB access inside a packet with a short IDLE_LIMIT")
 
     def beat(self, tuser, tlast, tdata):
-        event = self.block.beat(tuser, tlast, tdata)
+        block = self.block
+        if block.in_packet is None and all(bank is None for bank in block.banks):
+            self.bank_doubt = False
+        gone = self.may_have_left(SYNC_SLACK) if tuser & 1 and self.pending else []
+        event = block.beat(tuser, tlast, tdata)
         self.emit("BEAT %05x %d %048x" % (tuser, tlast, tdata))
-        self.last_causes = sum(1 for word in event.split() if word in CAUSE_NAMES)
+        words = event.split()
+        self.last_causes = sum(1 for word in words if word in CAUSE_NAMES)
+
+        # a packet that may have left frees a lower bank than the model's claim
+        if "claim" in words:
+            claimed = int(words[words.index("claim") + 2])
+            if any(entry["bank"] < claimed for entry in gone):
+                self.bank_doubt = True
         return event
+
+    # Packets that may have left
+
+    def ready_edges(self, entry):
+        """Edges since a packet's last beat at which the sink may have taken one of its beats.
+
+        This is an upper bound, or None after a command of unbounded length
+        with the sink on. A TLAST beat held by SYNCLAST keeps every packet
+        behind it in the block up to the next BEAT, and the sink's draw for
+        the edge after a SINK command was made at the old percent.
+        """
+        sink = entry["sink"]
+        hold = False
+        sync = None
+        edges = 0
+        for index in range(entry["start"], len(self.lines)):
+            words = self.lines[index].split()
+            command = words[0]
+            if command == "SINK":
+                if sink and not int(words[1]) and not hold:
+                    edges += 1
+                sink = int(words[1])
+                continue
+            if command == "SYNCLAST":
+                hold = True
+                continue
+            if command in ("APBWSYNC", "APBRSYNC"):
+                sync = int(words[-1]) - (2 if command == "APBRSYNC" else 0)
+                continue
+            if command in UNTIMED or command.startswith("#"):
+                continue
+
+            if command == "BEAT":
+                # a synchronized access waits on one side and ends on the other
+                cycles = 1
+                if sync is not None:
+                    write_wait = -sync - 1 if sync < -1 else 0
+                    beat_wait = sync + 1 if sync > -1 else 0
+                    cycles = max(write_wait + 2, beat_wait + 1)
+                    if hold:
+                        cycles -= beat_wait + 1
+                elif hold:
+                    cycles = 0
+                hold = False
+                sync = None
+            elif command == "LATCHECK" and entry.get("latcheck") == index:
+                # ends when the packet's own header beat 0 is valid, or an older one's
+                cycles = 3
+            elif command in UNBOUNDED:
+                cycles = None
+            elif command in ("IDLE", "RESET"):
+                cycles = int(words[1])
+            elif command in ("APBW", "APBR"):
+                cycles = 2
+            elif command == "IRQ":
+                cycles = 1
+            else:
+                cycles = None
+            if hold or not sink:
+                continue
+            if cycles is None:
+                return None
+            edges += cycles
+        return edges
+
+    def may_have_left(self, extra=0):
+        """The pending packets that may have left the output by now, oldest first.
+
+        A packet leaves at its TLAST handshake. After its last input beat it
+        needs one edge with the sink ready for each of its beats, and packets
+        leave in order, so the first packet that is surely inside keeps every
+        later one inside too. `extra` adds edges still to come.
+        """
+        gone = []
+        for entry in self.pending:
+            edges = self.ready_edges(entry)
+            if edges is not None and edges + extra + LEAVE_MARGIN < len(entry["beats"]):
+                break
+            gone.append(entry)
+        return gone
+
+    def check_clear(self, what, addr, data, strb):
+        """Refuses a counter or status clear that a packet may or may not have reached.
+
+        The model lets a packet leave at the next WAITOUT, after the clear.
+        The check runs once the write is in the script, so it counts the
+        edges up to the one that completes it.
+        """
+        acts = data & block_model.strobe_mask(strb)
+        if addr == CTRL and acts & CLEAR_COUNTERS:
+            name = "CLEAR_COUNTERS"
+        elif addr == IRQ_STATUS and acts & (block_model.IRQ_DONE | block_model.IRQ_LOW_CONF):
+            name = "a clear of DONE or LOW_CONF"
+        else:
+            return
+        gone = self.may_have_left()
+        if addr == IRQ_STATUS and not acts & block_model.IRQ_DONE:
+            gone = [entry for entry in gone if entry["low_conf"]]
+        if gone:
+            raise CaseError("%s: %s while the packet with sequence number %d may already have "
+                            "left the output, so its marks may land before or after the clear"
+                            % (what, name, gone[0]["seq"]))
+
+    def sync_read_mask(self, addr, mask, extra=SYNC_SLACK):
+        """The bits of a synchronized read that no packet's departure can change.
+
+        A packet counter read is refused, and DONE and LOW_CONF are left out,
+        while a packet may leave before the edge that the read sees.
+        """
+        addr &= 0xFFC
+        gone = self.may_have_left(extra)
+        if gone and addr in PACKET_COUNTERS:
+            raise CaseError("synchronized read of packet counter %03x while the packet with sequence "
+                            "number %d may leave the output" % (addr, gone[0]["seq"]))
+        if gone and addr == IRQ_STATUS:
+            mask &= ~(block_model.IRQ_DONE | block_model.IRQ_LOW_CONF)
+        return mask
+
+    def check_reset(self, step):
+        """Refuses a reset that a packet in the block may have escaped.
+
+        The scoreboard counts a packet whose TLAST beat left before the
+        reset, so a later WAITOUT would end one packet early.
+        """
+        if self.pending and self.sink > 0 and not step.get("cuts_output", False):
+            raise CaseError("reset with packets in flight and a running sink")
+        gone = self.may_have_left(1)
+        if gone:
+            raise CaseError("reset: the packet with sequence number %d may already have left the "
+                            "output, so the testbench may count it before the reset" % gone[0]["seq"])
 
     # Synchronized writes
 
@@ -224,6 +376,8 @@ class Generator:
         self.lines.insert(position, "APBWSYNC %03x %08x %x %d %d" % (
             write["addr"], write["data"] & 0xFFFFFFFF, write["strb"], write["err"],
             write["offset"]))
+        self.check_clear("synchronized write of %03x" % write["addr"], write["addr"],
+                         write["data"], write["strb"])
         return event
 
     def sync_read_beat(self, sync, tuser, tlast, tdata):
@@ -238,7 +392,7 @@ class Generator:
         if beats and beats[-1].startswith("BEAT"):
             self.idle(SETTLE_CYCLES)
         addr, offset = number(sync["addr"]), int(sync["offset"])
-        mask = number(sync.get("mask", 0xFFFFFFFF))
+        mask = self.sync_read_mask(addr, number(sync.get("mask", 0xFFFFFFFF)))
         complete = offset - 2
         if complete > -1:
             margin = self.block.idle_margin()
@@ -317,7 +471,8 @@ class Generator:
             raise CaseError("idle_abort packet ended early: %s" % event)
         if step.get("read"):
             addr = number(access["addr"])
-            mask = number(access.get("mask", 0xFFFFFFFF))
+            mask = self.sync_read_mask(addr, number(access.get("mask", 0xFFFFFFFF)),
+                                       SYNC_SLACK + limit + len(beat_list))
             value, err = self.register_now(addr, mask) if at < 0 else (None, 0)
             block.idle_cycles(limit)
             if at >= 0:
@@ -340,6 +495,8 @@ class Generator:
         if block.in_packet is not None:
             raise CaseError("idle_abort: the model kept the packet")
         self.lines.insert(position, line)
+        if step.get("write"):
+            self.check_clear("idle_abort write of %03x" % addr, addr, data, strb)
         self.emit("IDLE %d" % (limit + 4))
 
     def op_drain_release(self, step):
@@ -355,6 +512,8 @@ class Generator:
         offset = int(step["offset"])
         if self.sink != 0 or len(self.pending) != 2 or block.in_packet is not None:
             raise CaseError("drain_release needs two packets waiting and a stopped sink")
+        if self.bank_doubt:
+            raise CaseError("drain_release while the bank numbers depend on when a packet left")
         if not -4 <= offset <= 8:
             raise CaseError("drain_release reads from 8 edges before to 4 after the handshake")
         old, new = block.outbox[0].bank, block.outbox[1].bank
@@ -385,6 +544,8 @@ class Generator:
             raise CaseError("status_trace must follow the last beat of a packet")
         if len(self.pending) != 1 or block.outbox[-1].bank != bank:
             raise CaseError("status_trace needs the packet of bank %d alone in the block" % bank)
+        if self.bank_doubt:
+            raise CaseError("status_trace while the bank numbers depend on when a packet left")
         phase = int(step.get("phase", 0))
         if phase:
             self.idle(phase, exact=True)
@@ -418,8 +579,12 @@ class Generator:
         """Moves newly finished packets into the expected list."""
         while len(self.pending) < len(self.block.outbox):
             packet = self.block.outbox[len(self.pending)]
+            cfg = packet.cfg
+            low_conf = any(link["flags"] for link in packet.result["links"][:cfg.nrx * cfg.nss])
             entry = dict(required=True, beats=packet.beats, seq=packet.seq,
-                         marks=detector_marks(packet, self.block.excision_en))
+                         marks=detector_marks(packet, self.block.excision_en),
+                         start=len(self.lines), sink=self.sink, bank=packet.bank,
+                         low_conf=low_conf)
             self.expected.append(entry)
             self.pending.append(entry)
 
@@ -453,8 +618,7 @@ class Generator:
             self.collect()
 
     def op_reset(self, step):
-        if self.pending and self.sink > 0 and not step.get("cuts_output", False):
-            raise CaseError("reset with packets in flight and a running sink")
+        self.check_reset(step)
         for entry in self.pending:
             entry["required"] = False
         self.pending = []
@@ -511,8 +675,14 @@ class Generator:
         self.idle(step["cycles"])
 
     def op_sink(self, step):
+        stopped = self.sink > 0 and step["percent"] == 0
         self.sink = step["percent"]
         self.emit("SINK %d" % self.sink)
+        gone = self.may_have_left() if stopped else []
+        if gone:
+            raise CaseError("sink step to 0 percent: the packet with sequence number %d may "
+                            "already have left the output, so the model cannot tell which banks "
+                            "stay held" % gone[0]["seq"])
 
     def op_waitout(self, step):
         self.wait_out(step.get("leave", 0), step.get("max_cycles"))
@@ -663,6 +833,10 @@ class Generator:
         if step.get("at_release"):
             if not self.pending or self.sink != 100:
                 raise CaseError("at_release needs a packet to leave and a sink that is always ready")
+            if self.may_have_left():
+                raise CaseError("packet %s with at_release: the packet with sequence number %d may "
+                                "already have left the output, so SYNCLAST would hold a later "
+                                "TLAST beat" % (step.get("label", ""), self.pending[0]["seq"]))
             self.emit("SYNCLAST %d" % step.get("max_cycles", 200000))
             self.received += 1
             if step.get("write_with_sop"):
@@ -711,6 +885,10 @@ class Generator:
                 beat_list = beat_list[:position + 1 + tail]
         if "cut" in step:
             beat_list = beat_list[:step["cut"]]
+        beat_reads = self.beat_reads(step, beat_list, position if abort else None)
+        if 0 in beat_reads and (read_sync or write or step.get("at_release")):
+            raise CaseError("read_with_beat on the first beat goes with neither read_with_sop, "
+                            "write_with_sop nor at_release")
 
         gaps = {gap["after"]: (gap["cycles"], gap.get("exact", False))
                 for gap in step.get("gaps", [])}
@@ -727,19 +905,44 @@ class Generator:
                 self.sync_beat(write, *beat, earlier=earlier)
                 if write["offset"] < 0 and block.in_packet is not None:
                     self._apb_inside_packet()
+            elif index in beat_reads:
+                self.sync_read_beat(beat_reads[index], *beat)
             else:
                 self.beat(*beat)
+            self.collect()
             if index in gaps:
                 self.idle(*gaps[index])
             if index in during:
                 self.run(during[index])
         if latency:
             self.emit("LATCHECK %d %s" % (latency["limit"], latency["label"]))
+            if self.pending and self.pending[-1]["start"] == len(self.lines) - 1:
+                self.pending[-1]["latcheck"] = len(self.lines) - 1
         if step.get("excise_every_pass") or "excise_last_pass" in step:
             self.check_excisions(label or (latency or {}).get("label", ""),
                                  step.get("excise_last_pass"))
         if "expect_flagged" in step or "expect_no_tones" in step:
             self.check_detector(label or (latency or {}).get("label", ""), step)
+
+    def beat_reads(self, step, beat_list, abort_position):
+        """The reads of `read_with_beat` by beat index.
+
+        Each read names its beat by number, by `first`, `middle`, `last` or
+        `before_last` as `abort` does, or by `abort` for the aborting beat.
+        """
+        reads = step.get("read_with_beat", [])
+        if isinstance(reads, dict):
+            reads = [reads]
+        named = {"first": 0, "middle": len(beat_list) // 2, "last": len(beat_list) - 1,
+                 "before_last": len(beat_list) - 2, "abort": abort_position}
+        placed = {}
+        for read in reads:
+            index = named.get(read["beat"], read["beat"])
+            if index is None or not 0 <= int(index) < len(beat_list) or int(index) in placed:
+                raise CaseError("read_with_beat at beat %s of a packet of %d beats"
+                                % (read["beat"], len(beat_list)))
+            placed[int(index)] = read
+        return placed
 
     def check_excisions(self, label, last_pass=None):
         """Fails the case unless the last packet excised as the step says.

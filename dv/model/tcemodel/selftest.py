@@ -9,6 +9,7 @@ import numpy as np
 
 from . import algo
 from . import fixed
+from . import gen
 from . import stim
 
 # Transform error bounds, in output LSB (mantissa units after renormalization).
@@ -447,6 +448,59 @@ def check_detector_rule(tally, rng):
     tally.check(not mismatches, "detector against the rule tone by tone (trials %s)" % mismatches[:5])
 
 
+def refusal(steps):
+    """The generator's refusal of a small case, or None when it generates."""
+    case = dict(builds=["default"], seed=5, steps=[dict(op="reset"), dict(op="config", **SMALL)] + steps)
+    try:
+        gen.generate(case)
+    except gen.CaseError as error:
+        return str(error)
+    return None
+
+
+SMALL = dict(nrx=1, nss=1, nsym=1, niter=1, tone_map="standard", training="random")
+
+
+def check_case_refusals(tally):
+    """Steps whose outcome hangs on when a packet leaves are refused, their safe forms are not.
+
+    The packet has 58 output beats, so 100 idle cycles with the sink on may
+    have let it leave and a step right after its last beat cannot.
+    """
+    packet = dict(op="packet", snr_db=20)
+    late = [packet, dict(op="idle", cycles=100)]
+    refused = [
+        ("sink stop", late + [dict(op="sink", percent=0)], "sink step to 0 percent"),
+        ("CLEAR_COUNTERS", late + [dict(op="clear_counters")], "CLEAR_COUNTERS"),
+        ("DONE clear", late + [dict(op="write", addr="IRQ_STATUS", data=1)], "DONE or LOW_CONF"),
+        ("synchronized clear", late + [dict(op="stray", write_with=dict(addr="CTRL", data=2, offset=1))],
+         "synchronized write"),
+        ("reset cutting the output", late + [dict(op="reset", cuts_output=True)], "reset:"),
+        ("release", late + [dict(packet, at_release=True)], "at_release"),
+        ("STATUS after a claim", late + [dict(packet, read_with_sop=dict(addr="STATUS", offset=-1, mask=0x38))],
+         "bank numbers"),
+    ]
+    for label, steps, words in refused:
+        error = refusal(steps)
+        tally.check(error is not None and words in error, "case refusal, %s: %s" % (label, error))
+
+    accepted = [
+        ("sink stopped before the packet",
+         [dict(op="sink", percent=0), packet, dict(op="idle", cycles=100), dict(op="clear_counters"),
+          dict(op="write", addr="IRQ_STATUS", data=1), dict(op="reset")]),
+        ("sink stopped on the last beat", [packet, dict(op="sink", percent=0), dict(op="reset")]),
+        ("everything waited out",
+         late + [dict(op="waitout"), dict(op="sink", percent=0), dict(op="clear_counters")]),
+        ("ABORT clear", late + [dict(op="write", addr="IRQ_STATUS", data=0x16)]),
+        ("reset after the header", [dict(packet, latency=dict(limit=2000, label="x")),
+                                    dict(op="reset", cuts_output=True)]),
+        ("release", [packet, dict(packet, at_release=True), dict(op="waitout")]),
+    ]
+    for label, steps in accepted:
+        error = refusal(steps)
+        tally.check(error is None, "case accepted, %s: %s" % (label, error))
+
+
 def main():
     tally = Tally()
     rng = np.random.default_rng(20261220)
@@ -460,6 +514,7 @@ def main():
     check_detector(tally, rng)
     check_detector_examples(tally)
     check_detector_rule(tally, rng)
+    check_case_refusals(tally)
     print("%d passed, %d failed" % (tally.passed, tally.failed))
     return 1 if tally.failed else 0
 
