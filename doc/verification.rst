@@ -57,8 +57,43 @@ and LOW_CONF bits are read only after the packets they count have left, and an
 idle gap must stay at least four cycles away from ``IDLE_LIMIT``, unless it
 is marked exact. The script counts such a gap to the cycle, so a case can put
 it one cycle below the limit or on it. A reset with packets still inside the
-block marks them optional. It needs a stopped sink, or ``cuts_output`` on a
-reset that follows a ``LATCHECK`` of a long packet.
+block marks them optional. It needs a stopped sink, or ``cuts_output`` with
+the sink running.
+
+The model lets a finished packet leave at the next ``WAITOUT``, so the
+generator also keeps track of when the packet could really have left. Its
+TLAST handshake needs one edge with the sink ready for each of its output
+beats, all after its last input beat, and packets leave in order. The
+generator counts the script's edges from that beat: one per ``BEAT``, two per
+APB access and the count of an ``IDLE``. It counts none while the sink is
+stopped or a ``SYNCLAST`` holds the TLAST beat of the packet ahead, and one
+more for the edge after a ``SINK 0``, whose draw was already made. A
+``POLL``, ``WAITOUT`` or ``TRACE`` with the sink running may let any packet
+leave. A ``LATCHECK`` right after the packet's own last beat returns within
+three edges of its first header beat, so it adds three. A packet may have
+left once the count comes within two edges of its beat count. While the
+oldest packet may have left, these steps are refused, because their outcome
+then depends on when it did:
+
+* a ``sink`` step to 0 percent, since the model could not tell which banks
+  stay held,
+* a CLEAR_COUNTERS, or a write of one to DONE (or to LOW_CONF when such a
+  packet has a low-confidence link), in any form, since the packet's marks
+  could land before or after the clear,
+* a ``reset``, with or without ``cuts_output``, since the scoreboard counts
+  a packet that left whole and a later ``WAITOUT`` would then end early,
+* a packet with ``at_release``, since ``SYNCLAST`` would hold the TLAST beat
+  of a later packet, or wait for one that never comes,
+* a ``STATUS`` read of a claimed bank, or a ``status_trace`` or
+  ``drain_release``, when an older packet's bank, lower than the one the
+  model claimed, may have been free at the claim.
+
+A synchronized read of a packet counter is refused in the same state, and a
+synchronized read of ``IRQ_STATUS`` leaves DONE and LOW_CONF out. The
+self-test of the model generates a small case of each refused kind and
+checks the refusal, and one of each safe form (sink stopped before the
+packet, a step right after the last beat, everything waited out) and checks
+that it generates.
 
 Two script commands tie an input beat to one edge. ``APBWSYNC`` starts an APB
 write so that it completes a given number of edges before the handshake of
@@ -190,6 +225,9 @@ The other keys belong to the generator.
        (``after``, ``cycles``, ``exact``), ``during``, ``latency``,
        ``at_release``, ``write_with_sop`` (``addr``, ``data``, ``strb``,
        ``offset``), ``read_with_sop`` (``addr``, ``offset``, ``mask``),
+       ``read_with_beat`` (``beat``, ``addr``, ``offset``, ``mask``),
+       ``write_with_beat`` (``beat``, ``addr``, ``data``, ``strb``,
+       ``offset``),
        ``excise_every_pass``, ``excise_last_pass``, ``expect_flagged``,
        ``expect_no_tones``, ``faded``, ``label``
      - one packet with the active configuration. ``abort`` tampers with beat
@@ -212,8 +250,11 @@ The other keys belong to the generator.
        edge of the oldest output packet's TLAST handshake, and
        ``write_with_sop`` completes a write ``offset`` edges before the
        start of packet. ``read_with_sop`` begins a read's setup phase
-       ``offset`` edges before the start of packet. ``STATUS`` may be read
-       only in the fields of FREE and INGEST banks.
+       ``offset`` edges before the start of packet. ``read_with_beat`` and
+       ``write_with_beat`` do the same for the beat ``beat`` (a number, a
+       name as in ``abort``, or ``abort`` for the aborting beat), and each
+       takes a list with one access per beat. ``STATUS`` may be read only in
+       the fields of FREE and INGEST banks.
        The ``tones`` kind sends fixed samples with no
        channel or noise: ``level`` ([I, Q]) on every sample, then each
        ``set`` entry's ``value`` on its tones (or on the tones k with k mod
@@ -338,14 +379,16 @@ exercise.
        ``release_claim_one_bank``, ``release_claim_bank_order``,
        ``bank_status``, ``bank_status_one_bank``, ``queued_behind_process``,
        ``drain_under_stall``, ``claim_edges``, ``drain_edges``,
-       ``drain_after_ready``, ``abort_free_edges``
+       ``drain_after_ready``, ``abort_free_edges``, ``abort_mid_packet_edges``,
+       ``abort_mid_packet_bank1``, ``release_claim_header_only``
      - NO_BANK and the DROP bit, a truncating start of packet that claims
        the bank it frees, a start of packet on the edge of the TLAST
        handshake that frees a bank, the lowest-numbered FREE bank, STATUS
        codes, DRAIN under a stalled sink, STREAMS before the bank check,
        processing in arrival order, SEQ and STATUS read on the edge of a
        claim, DRAIN on the edge after READY and on the edge after the TLAST
-       handshake of the packet ahead
+       handshake of the packet ahead, FREE, the cause and ABORT on the edge
+       after an abort in mid-packet in either bank
    * - Registers and interrupts
      - ``registers_reset_values``, ``registers_pslverr``,
        ``registers_failed_writes``, ``registers_w1c_counters``,
@@ -434,6 +477,17 @@ edge h while bank 1 is READY, and reads from h - 3 to h + 3 must show bank
 traces a bank with nothing ahead of it, with the sink ready and stopped, at
 1x1 and 2x2. None of the four counts processing cycles, so they hold for
 any processing time.
+
+``abort_mid_packet_edges`` reads on the edges of an abort in mid-packet. A
+packet in bank 0 aborts with TONE_DUP on beat 21 or with EARLY_LAST on beat
+40, accepted at edge t. Reads of ``STATUS``, ``LAST_CAUSE``, ``IRQ_STATUS``
+and the cause's counter begin their setup phase from t - 3 to t + 3, and
+must show INGEST and the old values up to t and FREE, the cause, ABORT and
+the count from t + 1 on. CLEAR_COUNTERS and ABORT clears complete on the
+same edges, so a clear at t + 1 leaves the counter at zero and the bit set.
+``abort_mid_packet_bank1`` reads the bank 1 field
+of ``STATUS`` on the same edges while bank 0 holds a finished packet for a
+stopped sink.
 
 
 Jammed-tone detector

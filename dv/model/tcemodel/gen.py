@@ -885,9 +885,14 @@ class Generator:
                 beat_list = beat_list[:position + 1 + tail]
         if "cut" in step:
             beat_list = beat_list[:step["cut"]]
-        beat_reads = self.beat_reads(step, beat_list, position if abort else None)
-        if 0 in beat_reads and (read_sync or write or step.get("at_release")):
-            raise CaseError("read_with_beat on the first beat goes with neither read_with_sop, "
+        beat_reads = self.beat_accesses(step, "read_with_beat", beat_list,
+                                        position if abort else None)
+        beat_writes = self.beat_accesses(step, "write_with_beat", beat_list,
+                                         position if abort else None)
+        if set(beat_reads) & set(beat_writes):
+            raise CaseError("read_with_beat and write_with_beat on one beat")
+        if 0 in set(beat_reads) | set(beat_writes) and (read_sync or write or step.get("at_release")):
+            raise CaseError("an access tied to the first beat goes with neither read_with_sop, "
                             "write_with_sop nor at_release")
 
         gaps = {gap["after"]: (gap["cycles"], gap.get("exact", False))
@@ -907,6 +912,12 @@ class Generator:
                     self._apb_inside_packet()
             elif index in beat_reads:
                 self.sync_read_beat(beat_reads[index], *beat)
+            elif index in beat_writes:
+                if block.in_packet is not None:
+                    self._apb_inside_packet()
+                self.sync_beat(self.sync_prepare(beat_writes[index]), *beat)
+                if beat_writes[index]["offset"] < 0 and block.in_packet is not None:
+                    self._apb_inside_packet()
             else:
                 self.beat(*beat)
             self.collect()
@@ -924,24 +935,24 @@ class Generator:
         if "expect_flagged" in step or "expect_no_tones" in step:
             self.check_detector(label or (latency or {}).get("label", ""), step)
 
-    def beat_reads(self, step, beat_list, abort_position):
-        """The reads of `read_with_beat` by beat index.
+    def beat_accesses(self, step, key, beat_list, abort_position):
+        """The accesses of `read_with_beat` or `write_with_beat` by beat index.
 
-        Each read names its beat by number, by `first`, `middle`, `last` or
+        Each access names its beat by number, by `first`, `middle`, `last` or
         `before_last` as `abort` does, or by `abort` for the aborting beat.
         """
-        reads = step.get("read_with_beat", [])
-        if isinstance(reads, dict):
-            reads = [reads]
+        accesses = step.get(key, [])
+        if isinstance(accesses, dict):
+            accesses = [accesses]
         named = {"first": 0, "middle": len(beat_list) // 2, "last": len(beat_list) - 1,
                  "before_last": len(beat_list) - 2, "abort": abort_position}
         placed = {}
-        for read in reads:
-            index = named.get(read["beat"], read["beat"])
+        for access in accesses:
+            index = named.get(access["beat"], access["beat"])
             if index is None or not 0 <= int(index) < len(beat_list) or int(index) in placed:
-                raise CaseError("read_with_beat at beat %s of a packet of %d beats"
-                                % (read["beat"], len(beat_list)))
-            placed[int(index)] = read
+                raise CaseError("%s at beat %s of a packet of %d beats"
+                                % (key, access["beat"], len(beat_list)))
+            placed[int(index)] = access
         return placed
 
     def check_excisions(self, label, last_pass=None):

@@ -506,28 +506,28 @@ feature or check not yet built.
 - The 32-bit counters reach 2^32 - 1 only in the `tce_csr_counters` proof.
   No simulation gets there, because it takes 2^32 events at the ports and
   the testbench has no way to preload a counter.
-- The case generator models a packet as leaving the output only at the
-  next `waitout`, and it does not reject steps whose outcome depends on
-  when a pending packet really leaves while the sink runs: a `sink` step
-  to 0 percent, a CLEAR_COUNTERS or `IRQ_STATUS` write, a `reset` with
-  `cuts_output` and a packet with `at_release`. Such a case expects the
-  wrong bank, count or status bit, lets a later `waitout` end one packet
-  early, or holds a TLAST beat that has already left. The cases of the suite
-  use these steps only where no packet can leave in between (sink stopped
-  since before the packet, or everything waited out), and a new case must
-  do the same.
+- The case generator still lets a finished packet leave the model only at
+  the next `waitout`. It bounds the real departure by counting the script's
+  edges against the packet's own beat count, because the interface
+  specification sets no other lower bound on the time from a packet's last
+  input beat to its TLAST handshake. While the oldest packet may have left, it refuses a
+  `sink` step to 0 percent, a CLEAR_COUNTERS, a clear of DONE or LOW_CONF,
+  a `reset` and a packet with `at_release` ("How the pieces fit" in the
+  verification document). `release_claim_one_bank` is refused for this
+  reason and fails as a known issue. Its header-only packet E has six
+  output beats, and the 19 register writes before the release give the
+  sink 38 edges, so the case passed only because the block takes longer
+  than that to process and send E. `release_claim_header_only` runs the
+  same release with the writes before E.
 - No case drives TVALID during a reset, because the testbench's
   `a_in_quiet_reset` check treats it as a stimulus error. A beat that the
   tone source holds valid through a reset of the block, and that is then
   taken after it, is therefore not in the suite.
-- The return to FREE after an abort on a beat other than the start of
-  packet (for example TONE_DUP in mid-packet, FREE one edge after the beat)
-  is read only once it has settled, because the testbench ties a read to
-  the start of packet alone. The other events of the event timing table are
-  read and cleared on their own edge and the edges either side
-  (`clear_meets_event`, `idle_abort_edges`, `claim_edges`,
-  `abort_free_edges`), and so is the move to DRAIN (`drain_edges`,
-  `drain_after_ready`), except that at an `IDLE_LIMIT` of 1 no clear can
-  complete two edges before the abort. That edge is the one that accepts
-  the last beat, and a write tied to it holds the beat back one cycle,
-  which ends the packet early.
+- At an `IDLE_LIMIT` of 1 no clear can complete two edges before the
+  abort (`idle_abort_edges`). That edge is the one that accepts the last
+  beat, and a write tied to it holds the beat back one cycle, which ends
+  the packet early. Every other event of the event timing table, the move
+  to DRAIN and the return to FREE after an abort in mid-packet
+  (`abort_mid_packet_edges`, `abort_mid_packet_bank1`) are read, and
+  cleared where they set a counter or status bit, on their own edge and
+  the edges either side.
