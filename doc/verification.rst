@@ -70,8 +70,9 @@ stopped or a ``SYNCLAST`` holds the TLAST beat of the packet ahead, and one
 more for the edge after a ``SINK 0``, whose draw was already made. A
 ``POLL``, ``WAITOUT`` or ``TRACE`` with the sink running may let any packet
 leave. A ``LATCHECK`` right after the packet's own last beat returns within
-three edges of its first header beat, so it adds three. A packet may have
-left once the count comes within two edges of its beat count. While the
+three edges of its first header beat, so it counts three for that packet. A
+packet may have left once the count comes within two edges of its beat
+count. While the
 oldest packet may have left, these steps are refused, because their outcome
 then depends on when it did:
 
