@@ -621,8 +621,8 @@ stimulus stops giving the flags it was written for fails at generation.
 ``GAMMA`` at 12. At N = 64 the weak packets carry interferers at 8 and 2 dB,
 which the detector leaves and which make every link excise in both passes,
 and the generator checks both. At N = 512 a short search of levels on the
-model found no interferer that the detector leaves and that every link
-excises in both passes. An excision pass needs a residual above ``BETA``
+model, run once and not kept in the repository, found no interferer that the
+detector leaves and that every link excises in both passes. An excision pass needs a residual above ``BETA``
 (6.0) times the link's signal level, and at that size the detector already
 flags most tones that strong. The weak packets there (8 and 5 dB) are
 flagged nowhere and excised on some links. Both cases also replay the jam
@@ -680,14 +680,22 @@ Every command runs from the repository root.
    PYTHONPATH=dv/model python3 -m tcemodel.gen --case dv/tests/cases/basic_4x4_n64.json --out build/cases/basic_4x4_n64
    PYTHONPATH=dv/model python3 -m tcemodel.nmse
    PYTHONPATH=dv/model python3 -m tcemodel.nmse --channels 200 --n512
+   PYTHONPATH=dv/model python3 -m tcemodel.nmse --detector
+   PYTHONPATH=dv/model python3 -m tcemodel.nmse --weak-antenna --channels 2000
 
-The self-test compares the transform with ``numpy.fft`` for every N, both
-directions and several halving counts. Its error is at most 16 output LSB at
-the peak and 2 LSB rms, where the peak is set by the small bias of rounding
-halves up in the halving stages. It also checks the despreading coefficients
+The self-test, which ``make test`` also runs, compares the transform with
+``numpy.fft`` for every N, both directions and several halving counts. It
+requires an error of at most 16 output LSB at the peak and 2 LSB rms. The
+peak limit allows for the small bias of rounding halves up in the halving
+stages. It also checks the despreading coefficients
 of every cover, symbol count and stream count against the pseudo-inverse
 property. The accuracy tables use one link with one symbol, the standard tone
 map, three iterations and the reset values of BETA and LONG_RATIO.
+
+``make model`` runs ``tcemodel.nmse`` with ``MODEL_ARGS``. With ``--detector``
+it prints only the jammed-tone detector's tables, and with ``--weak-antenna``
+only the tables of an antenna that carries almost nothing and of antennas
+with noise alone, with ``--channels`` packets per point.
 
 Acceptance runs
 ---------------
@@ -747,10 +755,10 @@ largest number of tones excised per link at each size and SNR, taken from
 the header link records, to show how often noise alone trips the excision
 threshold. It also prints the register words of every run and fails if the
 runs did not all use the same words apart from ``N_LOG``. A missed figure is
-reported with its worst point and does not fail the
-command. The command fails when a run cannot complete, which covers a failed
-build, a wall-clock time-out, the testbench watchdog and a dump that is
-missing, cut short or malformed.
+reported with its worst point and fails the command, and so does a run whose
+packets differ from the model. The command also fails when a run cannot
+complete, which covers a failed build, a wall-clock time-out, the testbench
+watchdog and a dump that is missing, cut short or malformed.
 
 .. list-table::
    :header-rows: 1
@@ -791,6 +799,15 @@ missing, cut short or malformed.
    * - ``--interference-only``
      - off
      - runs the interference points and their clean runs alone
+   * - ``--edge``
+     - off
+     - runs an interferer on the last four used tones below N/2 (tones 23
+       to 26 at N = 64), the same tones erased with no interferer, and their
+       clean runs, at the interference SNR points and in place of the
+       acceptance points, so no acceptance figure is measured
+   * - ``--timeout``
+     - 1200
+     - wall-clock limit of one run in seconds
 
 Results
 ~~~~~~~
@@ -823,13 +840,20 @@ reset ``GAMMA``.
      - every packet of the 98 runs matches the model
      -
 
-Every interferer tone was flagged by the detector and no other tone. Before
-the detector, with excision alone, the same run missed the interference
-figure at 2 of 56 points: +1.12 dB at N = 64, 0 dB and four tones, where the
+Every interferer tone was flagged by the detector and no other tone. On the
+clean runs the mean number of tones excised per link is at most 0.07 at N =
+64, and 0.76 to 0.89 at N = 512 from 0 to 10 dB, falling to 0.02 at 25 dB and
+0 at 30 dB.
+
+Two earlier ``make accept`` runs with excision alone, on the RTL of their
+time, show what the detector fixed. With exactly three iterations, as now,
+the interference figure was missed at 28 of 56 points, worst +16.93 dB at N
+= 64, 25 dB and four tones (review table, M1). Before that, while a link
+still ran extra iterations after an excising pass (withdrawn by Q1), it was
+missed at 2 of 56 points: +1.12 dB at N = 64, 0 dB and four tones, where the
 double-precision model degrades by the same amount, and +1.02 dB at N = 512,
 10 dB and four tones. Four interferer tones inflate sigma2 in the first
 iteration, which is the limit on ``BETA`` that the review table describes.
-The clean runs at N = 512 excise about one tone per link at 0 to 10 dB and none from 25 dB on.
 
 The ``--faded`` run has not been made on the RTL with the detector.
 
@@ -887,8 +911,9 @@ source has moved.
        ``renormalize()`` in ``tce_xform_reorder``
      - Verilator 5.052 never counts a branch whose body ends in ``return``,
        so a taken branch reads zero. On a copy of the RTL with these returns
-       written as assignments, the default build's cases and ``tb_xform``
-       reached every one of these branches.
+       written as assignments, run once outside ``make coverage``, the
+       default build's cases and ``tb_xform`` reached every one of these
+       branches.
    * - ``recip_entry()`` and ``recip_table()`` in ``tce_refill_interp``
      - Constant functions run at elaboration and never in simulation.
 
@@ -1188,8 +1213,9 @@ at zero. Against the two sample runs of today, four more faults were run:
 truncation in place of rounding, a saturation count that looks at I only, a
 shift clamped at 15 in place of 16 (so -1 * 2^16 leaves unsaturated as
 -32768), all left ``tce_out_round`` unproved, and a count of saturated beats
-in place of samples left ``tce_out_data`` unproved. With ``CLOSE_MAX`` set
-to 6, the ``tce_ingest`` proof fails with a counterexample.
+in place of samples left ``tce_out_data`` unproved. On a copy with
+``CLOSE_MAX`` set to 6, the ``tce_ingest`` proof failed with a
+counterexample. These fault runs were made once, outside ``make formal``.
 
 Sequencer
 ~~~~~~~~~
@@ -1469,7 +1495,8 @@ samples and tags and whole input blocks, for 64 cycles after reset (``abc
 bmc3``). It is the one run in which the RTL stages and the engine's own
 logic run together, and it is bounded. Before the stage models were written,
 its harness (``formal/tce_xform_formal.sv``) was run once with ``abc pdr`` in
-place of the bounded engine and did not decide in 400 s.
+place of the bounded engine, outside ``make formal``, and did not decide in
+400 s.
 
 The refill contracts are proved on the whole unit at every N, in both builds
 that the unit has, apart from the excision bound at N = 512. The
@@ -1746,7 +1773,8 @@ k-induction (depth 4) that the done pulse comes exactly Nrx (2 N/8 + 2) + 14
 cycles after the start and at no other time, and that raw reads are issued
 only in between, for every N and Nrx. Lemmas tie the request counters and
 every stage of the scan pipeline to the cycles since the start. With the
-bound in the harness raised by one cycle, the induction step fails.
+bound in the harness raised by one cycle, in a copy run once outside ``make
+formal``, the induction step failed.
 
 Results
 ~~~~~~~
@@ -2092,3 +2120,6 @@ reached in simulation.
 
 A run of ``basic_4x4_n64`` with the rounding offset taken out of the
 reference conversion fired ``a_out_convert``, so that check is live.
+
+Both runs were made once on changed copies of the testbench, outside ``make
+test``.
