@@ -9,7 +9,9 @@ architecture, the jammed-tone detector, which was then built. Each row gives
 the failing case, its severity, the fix (or the reason for none) and the test
 or run that covers it. Test names are case files in ``dv/tests/cases`` run by
 ``make test``, the unit testbenches ``tb_xform`` and ``tb_tapdet``, or the
-named make target.
+named make target. A figure in a failing case was worked out by the reviewers
+on the plan, or measured on the model or the RTL of its time, and no make
+target repeats it unless the row names one.
 
 First review
 ------------
@@ -195,11 +197,12 @@ Model runs
      - high
      - Fixed by the jammed-tone detector (last section). The earlier fix
        (more iterations after an excising pass) was withdrawn by Q1. With
-       exactly Niter iterations the model was run with each candidate rule
-       at 48 channels per point: a second sweep that takes the excised
-       tones' leakage out of sigma2 (23 of 56 points above 1 dB at 208
-       channels, worst +13.0 dB, against 28 and +16.9 dB with excision
-       alone), a ceiling at the signal level
+       exactly Niter iterations the model was run once with each candidate
+       rule at 48 channels per point, in code that is not in the
+       repository: a second sweep that takes the excised tones' leakage out
+       of sigma2 (23 of 56 points above 1 dB at 208 channels, worst +13.0
+       dB, against 28 and +16.9 dB with excision alone in ``make accept``
+       on the RTL of that time), a ceiling at the signal level
        (+21.4 dB, and false excisions on clean channels rise twentyfold), a
        sorted top four (as the second sweep), filling new excisions from
        H_W instead of restarting (+19 to +27 dB), and no pass in the last
@@ -208,8 +211,9 @@ Model runs
        before iteration 1 come close (1 of 56 points above 1 dB). The
        second sweep was not built, because its extra read of up to N/8
        cycles per pass would take the worst N = 64 latency from 1,149 to
-       about 1,277 cycles against 1,280. A received-power test before
-       iteration 1 does meet the figure in the model: a tone whose power
+       about 1,277 cycles against 1,280 by the plan's arithmetic. A
+       received-power test before iteration 1 does meet the figure in a
+       model run of the same kind: a tone whose power
        summed over the symbols exceeds 12 times the antenna's mean, with
        the mean taken again without the tones above 4 times it, is treated
        as erased. At 208 channels per point every point is within 1 dB
@@ -218,14 +222,15 @@ Model runs
        tones flagged with one stream and faded interferers missed. It needs
        a new register field, a per-antenna power sum in ingest and two scans
        through the least-squares port at the start of processing (about 76
-       cycles at N = 64), so it was reviewed as a change of the architecture
-       before it was built.
+       cycles at N = 64 in the plan), so it was reviewed as a change of the
+       architecture before it was built.
      - ``make accept``, ``interferers``
    * - M2
      - Clean channels at 30 dB and 512 tones. sigma2 falls below the
        estimate's own error near the band edges, so about one good tone per
-       link was excised, and with four symbols a weak interferer residual
-       near the signal power was neither excised nor negligible.
+       link was excised (``make accept`` before the floor was added), and
+       with four symbols a weak interferer residual near the signal power
+       was neither excised nor negligible.
      - medium
      - The excision threshold also has a floor at the link's signal level,
        Sin / 16 per tone. Sin / 4 was tried first and left the weak
@@ -234,12 +239,13 @@ Model runs
    * - M3
      - With excision at the reset BETA, a false excision at low SNR extends
        a link by two iterations, and the N = 64 latency at 4x4 with four
-       symbols and three iterations reaches 1,346 cycles.
+       symbols and three iterations reached 1,346 cycles in
+       ``latency_excision`` before the fix.
      - medium
      - Fixed by Q1. Every link runs exactly Niter iterations, so a false
        excision costs at most the pass's own read. The ten channels of
-       ``latency_excision`` took 1,039 to 1,072 cycles before the
-       jammed-tone detector was built, and take 1,125 to 1,158 with it at
+       ``latency_excision`` took 1,039 to 1,072 cycles in ``make test`` before
+       the jammed-tone detector was built, and take 1,125 to 1,158 with it at
        the reset ``GAMMA``.
      - ``latency_excision``, ``latency_worst_n64``, ``latency_worst_n512``,
        ``latency_n64``
@@ -259,9 +265,9 @@ Sequencer reading
    * - Q1
      - The extension after an excising pass made the run length depend on
        the data. A packet whose links all excise in iterations 2 and 4 runs
-       six iterations on 16 links, about 1,900 cycles at N = 64 and well past
-       9,000 at N = 512, and the detector's schedule could no longer rely on
-       the programmed Niter.
+       six iterations on 16 links, by the reading's estimate about 1,900
+       cycles at N = 64 and well past 9,000 at N = 512, and the detector's
+       schedule could no longer rely on the programmed Niter.
      - high
      - Every link runs exactly Niter iterations, in the sequencer, the model
        and the specification. The worst cases found take 1,149 cycles at N
@@ -282,7 +288,10 @@ cases through the proposal with only the requirements and the interface
 specification at hand. The first review found the faults D1 to D7, and the
 rule and the plan were changed. The changed version was reviewed again in
 the same way, with the model run on worked cases, and that review found E1
-to E9 (second table). The detector was then built as changed for both.
+to E9 (second table). The detector was then built as changed for both. The
+reviewers' own runs and sketches of the proposed rule are not in the
+repository. Where a row or paragraph below names a make target, the figure
+beside it is the one that target gives.
 
 .. list-table::
    :header-rows: 1
@@ -311,9 +320,10 @@ to E9 (second table). The detector was then built as changed for both.
        its peak, because censoring takes the peak out of the mean. With one
        stream, no noise and eight equal taps of 100 at N = 64, tones 1 to 3
        and 61 to 63 exceed 12 times the censored mean and are interpolated
-       away (MSE from -42 dB to -0.2 dB in a double-precision sketch). On
-       one-stream Rayleigh channels at N = 512 and 30 dB, 9 of 6,000 links
-       lost clean tones. The model study covered four streams only.
+       away (MSE from -42 dB to -0.2 dB in a double-precision sketch). In the
+       reviewers' runs on one-stream Rayleigh channels at N = 512 and 30 dB, 9
+       of 6,000 links lost clean tones. The model study covered four streams
+       only.
      - high
      - A rule that a channel within the prefix cannot trigger, for example
        comparing a candidate run with the tones on both sides of it, shown
@@ -324,7 +334,8 @@ to E9 (second table). The detector was then built as changed for both.
    * - D3
      - An interferer 20 dB above the signal on average but faded per
        antenna is found on only 84% (N = 64) to 90% (N = 512) of its antenna
-       tones, which by the proposal's own figures costs more than 1 dB.
+       tones in the reviewers' runs, which by the proposal's own figures
+       costs more than 1 dB.
      - medium
      - State the interferer model of the acceptance runs, and flag a tone
        on every antenna when any antenna flags it (1,200 of 1,200 found at
@@ -379,8 +390,9 @@ four symbols flagged no tone (noise-alone table of ``make model
 MODEL_ARGS=--weak-antenna``), the detector cannot take K
 to zero with a threshold of at least 1, erasures on the same or other tones
 gave the specified result, every sum fits its width at the largest inputs,
-and the cycle cost recomputes as the proposal gives it (1,225 of 1,280 cycles
-at N = 64 and 7,473 of 9,000 at N = 512 in the worst case).
+and the cycle cost recomputes as the proposal gives it. Its scans added to the
+worst cases found without the detector give 1,149 + 76 = 1,225 of 1,280
+cycles at N = 64 and 6,949 + 524 = 7,473 of 9,000 at N = 512.
 
 A revised rule answers D1 to D6 in the model. A tone is raised on an antenna
 only when it also exceeds the threshold against the mean of its kept
@@ -392,8 +404,8 @@ ACCEPT_ARGS="--model --faded --interference-only"``), and flags no clean
 tone with one, two or four streams at four symbols (``make model
 MODEL_ARGS=--detector``). Clean channels of 12 or more equal taps at N =
 64 are still flagged at a few tones of their main lobe. The revised rule
-costs 88 cycles at N = 64 (1,237 of 1,280 in the worst case) in the plan,
-and 86 cycles as built.
+costs 88 cycles at N = 64 in the plan (1,149 + 88 = 1,237 of 1,280 in the
+worst case), and 86 cycles as built (``latency_worst_detect_n64``).
 
 The second review worked the revised rule, the model and the plan. Its
 rows follow.
@@ -431,9 +443,10 @@ rows follow.
      - An interferer at a band edge costs more than 1 dB even when every
        jammed tone is flagged. Tones 23 to 26 at N = 64, 4x4 and 30 dB cost
        +6.93 dB, and erasing the same tones with no interferer costs
-       +6.92 dB (the review's own model run, on other channels, gave +6.79
-       and +6.90 dB). The cost passes 1 dB from 15 dB SNR at N = 64, and at
-       N = 512 (tones 205 to 208) from 25 dB, with +1.46 dB at 30 dB. The
+       +6.92 dB (the review's own model run, on other channels and not in
+       the repository, gave +6.79 and +6.90 dB). The cost passes 1 dB from
+       15 dB SNR at N = 64, and at N = 512 (tones 205 to 208) from 25 dB,
+       with +1.46 dB at 30 dB. The
        loss is that of estimating unknown tones at the edge of the used
        band, not of the detector. The acceptance points draw the interferer
        tones at random.
@@ -476,8 +489,9 @@ rows follow.
        excision pass.
      - ``detect_corners`` (one used tone)
    * - E7
-     - The one-symbol false-flag rate was given as 1.5e-5 per tone. Noise
-       alone gives 2.4e-5 at N = 64 and 1.1e-5 at N = 512.
+     - The one-symbol false-flag rate was given as 1.5e-5 per tone. The
+       review's own run of noise alone gave 2.4e-5 at N = 64 and 1.1e-5 at
+       N = 512.
      - low
      - The rate is given per N. Measured again, one symbol raises 4.1e-5 of
        the antenna tones at N = 64 (17 of 416,000) and 9.0e-6 at N = 512,

@@ -622,8 +622,8 @@ stimulus stops giving the flags it was written for fails at generation.
 which the detector leaves and which make every link excise in both passes,
 and the generator checks both. At N = 512 a short search of levels on the
 model, run once and not kept in the repository, found no interferer that the
-detector leaves and that every link excises in both passes. An excision pass needs a residual above ``BETA``
-(6.0) times the link's signal level, and at that size the detector already
+detector leaves and that every link excises in both passes. An excision pass
+needs a residual above ``BETA`` (6.0) times the link's signal level, and at that size the detector already
 flags most tones that strong. The weak packets there (8 and 5 dB) are
 flagged nowhere and excised on some links. Both cases also replay the jam
 and mixed packets of ``latency_worst_n64`` and ``latency_worst_n512``, whose
