@@ -293,7 +293,8 @@ Eight slots let eight links be in flight. The sequencer starts links in
 order, gives each a free slot, and frees the slot when the final forward
 block leaves the engine. It keeps the engine input busy by choosing among the
 links whose next job is ready. At N = 64 the engine stays busy only if one
-loop takes at most about 128 cycles. A loop with an excision pass takes a
+loop takes at most about 128 cycles, the engine time of eight links with two
+blocks of N/8 cycles each (8 * 2 * 8). A loop with an excision pass takes a
 little longer, which the latency figures of the specification absorb.
 
 When every link is done and every final noise is in, seq starts tapdet's

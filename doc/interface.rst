@@ -843,7 +843,8 @@ The rule has limits that software should know.
   neighbour test allows loses tones to it. Twelve or sixteen equal in-phase
   taps at N = 64 have two to four tones of their main lobe flagged, and the
   estimate is then lost (NMSE near 0 dB against about -33 dB with ``GAMMA``
-  = 0). Software that expects such channels sets ``GAMMA`` to 0.
+  = 0, in the equal-tap table of ``make model MODEL_ARGS=--detector``).
+  Software that expects such channels sets ``GAMMA`` to 0.
 * A tone with no kept neighbour four to seven tones away is never raised, so
   a tone map that uses every eighth tone turns the detector off. Such tones
   are left to the excision pass.

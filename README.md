@@ -449,11 +449,12 @@ feature or check not yet built.
   case has such an antenna.
 - The detector flags the main lobe of a clean channel of equal taps spread
   over 12 or more taps at N = 64 or 32 or more at N = 512, at 2 to 8 tones
-  (`make model MODEL_ARGS=--detector`, whose table also gives the NMSE),
-  and the estimate of such a channel is lost (-0.1 dB against -33.6 dB at
-  `GAMMA` = 0 for 12 taps at N = 64). `detect_equal_taps` checks the flags
-  on the RTL. `GAMMA` = 0 avoids it. The
-  exponential profiles gave no flag with four symbols.
+  (`make model MODEL_ARGS=--detector`, whose table also gives the NMSE).
+  The estimate of such a channel is lost at N = 64 (-0.1 dB against
+  -33.6 dB at `GAMMA` = 0 for 12 taps) and for 64 taps at N = 512 (-1.2 dB
+  against -40.2 dB), and 32 taps at N = 512 lose 3 dB. `detect_equal_taps`
+  checks the flags on the RTL. `GAMMA` = 0 avoids it. The
+  exponential profiles gave no flag with four symbols (`make accept`).
 - A tone with no kept neighbour four to seven tones away is never flagged,
   so a tone map that uses every eighth tone turns the detector off, and an
   erased neighbour can hide a jammed tone. Such tones are left to the
