@@ -771,8 +771,8 @@ watchdog and a dump that is missing, cut short or malformed.
      - channels per point, rounded up to whole packets of 16 links
    * - ``--quick``
      - off
-     - 20 channels per point (two packets), a smoke run of about three minutes
-       on two cores
+     - 20 channels per point, rounded up to two packets (32 channels), a
+       smoke run of about three minutes on two cores
    * - ``--jobs``
      - 2
      - runs in parallel
@@ -1199,7 +1199,8 @@ whose I or Q saturates.
 Together these give the drain bound. A packet has P = 6 + U * B beats for U
 used tones, so with TREADY high at least once in every 4 cycles its TLAST
 handshake comes at most 7 + 4 * P cycles after the drain start, and the bank
-is FREE at the next edge. At N = 64 that is at most 1,055 cycles. With TREADY
+is FREE at the next edge. At N = 64 that is at most 1,055 cycles (U = 64
+and B = 4, so P = 262). With TREADY
 always high, a packet leaves at one beat per cycle after its first beat.
 
 Planted faults in copies of ``tce_out`` check that these runs can fail: a

@@ -437,8 +437,9 @@ feature or check not yet built.
 - The interference figure is met on the mean over 208 channels per point.
   With fewer channels a point that draws an interferer tone at the band
   edge goes above 1 dB: `make accept ACCEPT_ARGS="--model --quick"` (20
-  channels per point) misses it at 3 of 56 points, worst +1.30 dB at N =
-  64, 8 taps, 30 dB and four tones, and that run therefore fails.
+  channels per point, rounded up to two packets or 32 channels) misses it
+  at 3 of 56 points, worst +1.30 dB at N = 64, 8 taps, 30 dB and four
+  tones, and that run therefore fails.
 - An antenna that carries almost nothing raises tones, and the shared flags
   remove those tones from the other antennas (review table, E5). With
   noise at 0.25 LSB rms in I and in Q and four symbols, 5.3% of such
