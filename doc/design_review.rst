@@ -286,12 +286,12 @@ The received-power test of M1 was written up as a change to the interface
 specification, with its hardware plan, and reviewed before any RTL by working
 cases through the proposal with only the requirements and the interface
 specification at hand. The first review found the faults D1 to D7, and the
-rule and the plan were changed. The changed version was reviewed again in
-the same way, with the model run on worked cases, and that review found E1
-to E9 (second table). The detector was then built as changed for both. The
-reviewers' own runs and sketches of the proposed rule are not in the
-repository. Where a row or paragraph below names a make target, the figure
-beside it is the one that target gives.
+rule and the plan were changed. The changed version was reviewed again in the
+same way, with the model run on worked cases, and that review found E1 to E9
+(second table). The detector was then built as changed for both. The first
+review's runs and sketches used the proposed rule, which the model no longer
+holds, so no make target repeats their figures. Where a row or paragraph below
+names a make target, the figure beside it is the one that target gives.
 
 .. list-table::
    :header-rows: 1
@@ -443,8 +443,8 @@ rows follow.
      - An interferer at a band edge costs more than 1 dB even when every
        jammed tone is flagged. Tones 23 to 26 at N = 64, 4x4 and 30 dB cost
        +6.93 dB, and erasing the same tones with no interferer costs
-       +6.92 dB (the review's own model run, on other channels and not in
-       the repository, gave +6.79 and +6.90 dB). The cost passes 1 dB from
+       +6.92 dB (the review's own model run, on other channels, gave +6.79
+       and +6.90 dB, which no make target repeats). The cost passes 1 dB from
        15 dB SNR at N = 64, and at N = 512 (tones 205 to 208) from 25 dB,
        with +1.46 dB at 30 dB. The
        loss is that of estimating unknown tones at the edge of the used

@@ -621,11 +621,12 @@ stimulus stops giving the flags it was written for fails at generation.
 ``GAMMA`` at 12. At N = 64 the weak packets carry interferers at 8 and 2 dB,
 which the detector leaves and which make every link excise in both passes,
 and the generator checks both. At N = 512 a short search of levels on the
-model, run once and not kept in the repository, found no interferer that the
-detector leaves and that every link excises in both passes. An excision pass
-needs a residual above ``BETA`` (6.0) times the link's signal level, and at that size the detector already
-flags most tones that strong. The weak packets there (8 and 5 dB) are
-flagged nowhere and excised on some links. Both cases also replay the jam
+model, made outside any make target and not kept in the repository, found no
+interferer that the detector leaves and that every link excises in both
+passes. An excision pass needs a residual above ``BETA`` (6.0) times the
+link's signal level, and at that size the detector already flags most tones
+that strong. The weak packets there (8 and 5 dB) are flagged nowhere and
+excised on some links. Both cases also replay the jam
 and mixed packets of ``latency_worst_n64`` and ``latency_worst_n512``, whose
 30 dB tones the detector now flags, a noise-only packet, and the same fixed
 samples at ``GAMMA`` 12 and 0, which flag and excise nothing, so their
@@ -911,7 +912,7 @@ source has moved.
        ``renormalize()`` in ``tce_xform_reorder``
      - Verilator 5.052 never counts a branch whose body ends in ``return``,
        so a taken branch reads zero. On a copy of the RTL with these returns
-       written as assignments, run once outside ``make coverage``, the
+       written as assignments, run outside ``make coverage``, the
        default build's cases and ``tb_xform`` reached every one of these
        branches.
    * - ``recip_entry()`` and ``recip_table()`` in ``tce_refill_interp``
@@ -1214,9 +1215,9 @@ at zero. Against the two sample runs of today, four more faults were run:
 truncation in place of rounding, a saturation count that looks at I only, a
 shift clamped at 15 in place of 16 (so -1 * 2^16 leaves unsaturated as
 -32768), all left ``tce_out_round`` unproved, and a count of saturated beats
-in place of samples left ``tce_out_data`` unproved. On a copy with
-``CLOSE_MAX`` set to 6, the ``tce_ingest`` proof failed with a
-counterexample. These fault runs were made once, outside ``make formal``.
+in place of samples left ``tce_out_data`` unproved. With ``CLOSE_MAX`` set
+to 6 in a copy of its harness, the ``tce_ingest`` proof failed with a
+counterexample. These fault runs were made outside ``make formal``.
 
 Sequencer
 ~~~~~~~~~
@@ -1774,7 +1775,7 @@ k-induction (depth 4) that the done pulse comes exactly Nrx (2 N/8 + 2) + 14
 cycles after the start and at no other time, and that raw reads are issued
 only in between, for every N and Nrx. Lemmas tie the request counters and
 every stage of the scan pipeline to the cycles since the start. With the
-bound in the harness raised by one cycle, in a copy run once outside ``make
+bound in the harness raised by one cycle, in a copy run outside ``make
 formal``, the induction step failed.
 
 Results
@@ -2122,5 +2123,5 @@ reached in simulation.
 A run of ``basic_4x4_n64`` with the rounding offset taken out of the
 reference conversion fired ``a_out_convert``, so that check is live.
 
-Both runs were made once on changed copies of the testbench, outside ``make
+Both runs were made on changed copies of the testbench, outside ``make
 test``.
