@@ -197,9 +197,9 @@ Model runs
      - high
      - Fixed by the jammed-tone detector (last section). The earlier fix
        (more iterations after an excising pass) was withdrawn by Q1. With
-       exactly Niter iterations the model was run once with each candidate
-       rule at 48 channels per point, in code that is not in the
-       repository: a second sweep that takes the excised tones' leakage out
+       exactly Niter iterations the model was run with each candidate rule
+       at 48 channels per point, in code that is not in the repository: a
+       second sweep that takes the excised tones' leakage out
        of sigma2 (23 of 56 points above 1 dB at 208 channels, worst +13.0
        dB, against 28 and +16.9 dB with excision alone in ``make accept``
        on the RTL of that time), a ceiling at the signal level
