@@ -850,7 +850,7 @@ Two earlier ``make accept`` runs with excision alone, on the RTL of their
 time, show what the detector fixed. With exactly three iterations, as now,
 the interference figure was missed at 28 of 56 points, worst +16.93 dB at N
 = 64, 25 dB and four tones (review table, M1). Before that, while a link
-still ran extra iterations after an excising pass (withdrawn by Q1), it was
+still ran extra iterations after an excising pass (review table, Q1), it was
 missed at 2 of 56 points: +1.12 dB at N = 64, 0 dB and four tones, where the
 double-precision model degrades by the same amount, and +1.02 dB at N = 512,
 10 dB and four tones. Four interferer tones inflate sigma2 in the first
