@@ -437,8 +437,9 @@ feature or check not yet built.
 - The interference figure is met on the mean over 208 channels per point.
   With fewer channels a point that draws an interferer tone at the band
   edge goes above 1 dB: `make accept ACCEPT_ARGS="--model --quick"` (20
-  channels per point) misses it at 3 of 56 points, worst +1.30 dB at N =
-  64, 8 taps, 30 dB and four tones, and that run therefore fails.
+  channels per point, rounded up to two packets or 32 channels) misses it
+  at 3 of 56 points, worst +1.30 dB at N = 64, 8 taps, 30 dB and four
+  tones, and that run therefore fails.
 - An antenna that carries almost nothing raises tones, and the shared flags
   remove those tones from the other antennas (review table, E5). With
   noise at 0.25 LSB rms in I and in Q and four symbols, 5.3% of such
@@ -449,11 +450,12 @@ feature or check not yet built.
   case has such an antenna.
 - The detector flags the main lobe of a clean channel of equal taps spread
   over 12 or more taps at N = 64 or 32 or more at N = 512, at 2 to 8 tones
-  (`make model MODEL_ARGS=--detector`, whose table also gives the NMSE),
-  and the estimate of such a channel is lost (-0.1 dB against -33.6 dB at
-  `GAMMA` = 0 for 12 taps at N = 64). `detect_equal_taps` checks the flags
-  on the RTL. `GAMMA` = 0 avoids it. The
-  exponential profiles gave no flag with four symbols.
+  (`make model MODEL_ARGS=--detector`, whose table also gives the NMSE).
+  The estimate of such a channel is lost at N = 64 (-0.1 dB against
+  -33.6 dB at `GAMMA` = 0 for 12 taps) and for 64 taps at N = 512 (-1.2 dB
+  against -40.2 dB), and 32 taps at N = 512 lose 3 dB. `detect_equal_taps`
+  checks the flags on the RTL. `GAMMA` = 0 avoids it. The
+  exponential profiles gave no flag with four symbols (`make accept`).
 - A tone with no kept neighbour four to seven tones away is never flagged,
   so a tone map that uses every eighth tone turns the detector off, and an
   erased neighbour can hide a jammed tone. Such tones are left to the
