@@ -3,8 +3,8 @@ Tundra-CE design
 
 This page describes how the block is built: its units, what passes between
 them, the memories and the timing rules that the units rely on. What is seen
-at the ports, and the arithmetic, are in "Tundra-CE interface specification"
-(interface.rst). The unit ports are fixed in the RTL, and the shared types
+at the ports, and the arithmetic, are in "Tundra-CE interface specification".
+The unit ports are fixed in the RTL, and the shared types
 are in ``tce_pkg``.
 
 Units

@@ -52,12 +52,12 @@ SystemVerilog for one 320 MHz clock on ASAP7.
 - Parameters `EXCISION_EN = 0` and `NUM_BANKS = 1` give the two reduced
   builds.
 
-The ports, registers and the exact arithmetic are in
-[doc/interface.rst](doc/interface.rst). The unit structure is in
-[doc/design.rst](doc/design.rst), verification in
-[doc/verification.rst](doc/verification.rst), and the review findings in
-[doc/design_review.rst](doc/design_review.rst). Software sees the block
-through [sw/tce_regs.h](sw/tce_regs.h).
+The ports, registers and the exact arithmetic are in the
+[Tundra-CE interface specification](doc/interface.rst). The unit structure
+is in [Tundra-CE design](doc/design.rst), the testbench, proofs and test
+plan in [Verification](doc/verification.rst), and the review findings in
+[Design review](doc/design_review.rst). Software sees the block through
+the register header [sw/tce_regs.h](sw/tce_regs.h).
 
 ## Running the tests
 
