@@ -1152,10 +1152,10 @@ cycles to the packet and are not counted as an answer.
    * - ``tce_refill``
      - excision results in order, each within this many cycles of its
        acceptance or the previous result
-     - 6 N/8 + 64 cycles
-     - ``tce_refill_excise`` (N = 64), ``tce_refill_excise_n128`` and
-       ``tce_refill_excise_n256``, not at N = 512 (see "Unit contracts"). The
-       ``EXCISION_EN = 0`` build has no passes.
+     - max(6 N/8 + 64, 7 N/8 + 32) cycles
+     - ``tce_refill_excise`` (N = 64) and ``tce_refill_excise_n128`` to
+       ``tce_refill_excise_n512``. The ``EXCISION_EN = 0`` build has no
+       passes.
    * - ``tce_xform``
      - whole blocks in order, the first word after the last input word and
        within this many cycles of the first
@@ -1190,8 +1190,10 @@ each link record to its open requests. ``tce_seq_bound`` assumes those
 results and proves by k-induction (depth 2) that PROCESS ends within (links *
 (8 Niter - 2) + 2) * W + D cycles. That is 1,272 cycles at 1x1 with one
 iteration, 2,512 with two, 4,080 at 2x2 with one and 9,040 with two. In
-general W = max(6 N/8 + 64, 5 N/8 + 82) + LINKS + 17, which gives 481 at N =
-512.
+general W = max(6 N/8 + 64, 7 N/8 + 32, 5 N/8 + 82) + LINKS + 17, which gives
+155, 195, 289 and 513 cycles at N = 64, 128, 256 and 512. The second term is
+the excision bound, so the ``EXCISION_EN = 0`` build leaves it out and has 481
+cycles at N = 512.
 
 The proof covers N = 64, 1x1 and 2x2, one or two iterations, BETA and GAMMA
 zero or not, any detector result, antennas with and without known tones, and
@@ -1387,7 +1389,7 @@ its harness (``formal/tce_xform_formal.sv``) was run once with ``abc pdr`` in
 place of the bounded engine and did not decide in 400 s.
 
 The refill contracts are proved on the whole unit at every N, in both builds
-that the unit has, apart from the excision bound at N = 512. The
+that the unit has. The
 harness (``formal/tce_refill_formal.sv``) runs ``tce_refill`` with free jobs
 on both channels, a free configuration apart from the size, and free data on
 the LS port, the slot ports and the excision state. Its parameters give the
@@ -1403,7 +1405,7 @@ the sequencer:
 * the LS channel carries excision passes and inverse feeds only, and no
   passes in the ``EXCISION_EN = 0`` build.
 
-The bounds run to 112 cycles at N = 64 and 448 at N = 512, far beyond the
+The bounds run to 112 cycles at N = 64 and 480 at N = 512, far beyond the
 depth at which an induction closes, and ``abc pdr`` did not decide the
 acceptance bound at N = 64 in 21 minutes (outside ``make formal``). We prove
 them by k-induction of depth 1 instead, in two steps. A lemma run
@@ -1464,8 +1466,8 @@ files have no suffix.
      - Runs at each size
    * - default
      - N = 64, 128, 256 and 512
-     - ``tce_refill_lemmas``, ``tce_refill_accept``, ``tce_refill_feed``,
-       and ``tce_refill_excise`` at N = 64 to 256
+     - ``tce_refill_lemmas``, ``tce_refill_accept``, ``tce_refill_feed``
+       and ``tce_refill_excise``
    * - ``EXCISION_EN = 0``
      - N = 64, 128, 256 and 512
      - ``tce_refill_lemmas_no_excise``, ``tce_refill_accept_no_excise``,
@@ -1473,27 +1475,52 @@ files have no suffix.
 
 The figures proved are 6 N/8 + 64 cycles for acceptance on either channel
 (112, 160, 256 and 448 cycles), 3 N/8 + 48 idle feed cycles (72, 96, 144
-and 240) and 6 N/8 + 64 cycles between excision results up to N = 256. The
-sequencer proof assumes the figures at N = 64. The ``NUM_BANKS = 1`` build
-has the same refill unit, so these runs cover it as well.
+and 240) and max(6 N/8 + 64, 7 N/8 + 32) cycles between excision results
+(112, 160, 256 and 480). The sequencer proof assumes the figures at N = 64.
+The ``NUM_BANKS = 1`` build has the same refill unit, so these runs cover it
+as well.
 
-The excision bound at N = 512 (448 cycles) is not proved, and it does not
-hold for every job stream that the harness allows. Its run, built like
-``tce_refill_excise`` at N = 512, fails in the induction step, with a pass
-that waits behind two forward jobs and three inverse feeds. A simulation of
-``tce_refill`` alone at N = 512 with random jobs on both channels, run once
-outside the repository's tests, then failed ``a_excise_gap`` in two of
-eight seeds: a pass accepted behind forward, refill, interpolating, forward
-and interpolating feeds had no result after 448 cycles. An interpolating
-feed that follows a refill feed on the LS port leaves 12 idle cycles on the
-engine input, because its latency is 12 cycles longer, and the bound has no
-room for them. In eight seeds at each of N = 64, 128 and 256 the same
-streams stayed within the bound (at most 63, 114 and 226 cycles against
-112, 160 and 256). Whether ``tce_seq`` can offer such a stream at 4x4 is not
-known, and no top-level case has failed the assertion.
+The excision bound needs its own term because a pass can wait behind more
+work than any job waits for at acceptance. The worst case is easiest to see
+at N = 512. A pass is accepted into the last free job record, behind a
+refill feed, an interpolating feed and another refill feed. In the same
+cycle a forward feed launches, and two more forward jobs sit ahead of the
+three inverse feeds in the block order, so six blocks are queued for the
+engine input. The forward block starts 6 cycles later, and the blocks follow
+it back to back up to the interpolating feed. That feed cannot launch before
+the refill feed ahead of it has finished its reads, and its latency is 12
+cycles longer (22 against 10), so its block starts 12 cycles late. The last
+refill block therefore starts 5 N/8 + 18 cycles after the acceptance, and its
+feed launches 10 cycles before that. The pass launches when that feed's N/8
+reads end and gives its result N/8 + 12 cycles later, 7 N/8 + 20 cycles
+after its acceptance (468 cycles at N = 512).
 
-For the excision bound at N = 512, the contract assertion of ``tce_refill``
-is checked in simulation only. The harness can also leave N free (``N_LOG`` = 4), which no run of ``make
+The ring holds four records and the forward queue two jobs next to the one
+feed under way, so no more blocks can be ahead of the pass. Jobs accepted
+after it never go ahead of the feeds it waits for, and a pass ahead of it
+restarts the count with its own result. Every other order of the three
+feeds gives the result at least 10 cycles sooner, and a forward block
+between two inverse feeds hides the 12-cycle loss. At N = 64 a feed that
+has already launched can hold its block further out than a forward block
+(an interpolating feed launched in the acceptance cycle starts its block 22
+cycles later), but 6 N/8 + 64 leaves ample room there. At N = 256 and below,
+7 N/8 + 20 fits inside 6 N/8 + 64, which is why the runs at those sizes
+closed with the old figure. The contract takes 7 N/8 + 32 to keep 12 cycles
+of margin. At N = 512 the run also closes with the bound lowered to 7 N/8 +
+20, so no job stream waits longer than the case above, and its induction
+step fails at 7 N/8 + 14. Those two variants were run once outside ``make
+formal``.
+
+The acceptance bound has no such term. A new LS job waits for the oldest job
+record only, which has no LS job ahead of it, so it waits for at most three
+forward blocks and its own block (about 4 N/8 + 8 cycles), or for the reads
+in progress and its own pass (about 2 N/8 + 13). A new forward job waits for
+the older queued forward job to launch. That job can follow one forward
+block under way and four inverse feeds, with two 12-cycle losses at most,
+so it launches within about 5 N/8 + 25 cycles. Both stay below 6 N/8 + 64 at
+every N, and the acceptance runs prove the figure at each size.
+
+The harness can also leave N free (``N_LOG`` = 4), which no run of ``make
 formal`` uses, because its lemma run alone took six minutes when it was run
 once outside ``make formal``.
 

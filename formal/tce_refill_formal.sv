@@ -76,7 +76,8 @@ module tce_refill_formal
   assign words = time_t'(8) <<< cfg.n_log;
   assign accept_max = (words <<< 2) + (words <<< 1) + time_t'(64);
   assign feed_gap_max = (words <<< 1) + words + time_t'(48);
-  assign excise_gap_max = accept_max;
+  assign excise_gap_max = (words <<< 3) - words + time_t'(32) > accept_max ?
+      (words <<< 3) - words + time_t'(32) : accept_max;
 
   logic           ls_job_ready;
   logic           fft_job_ready;

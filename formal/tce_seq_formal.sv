@@ -58,7 +58,7 @@ module tce_seq_formal
   // tce_xform and tce_tapdet
   localparam int ACCEPT_MAX = 6 * WORDS + 64;
   localparam int FEED_GAP_MAX = 3 * WORDS + 48;
-  localparam int EXCISE_GAP_MAX = 6 * WORDS + 64;
+  localparam int EXCISE_GAP_MAX = 7 * WORDS + 32 > ACCEPT_MAX ? 7 * WORDS + 32 : ACCEPT_MAX;
   localparam int LATENCY_MAX = 2 * WORDS + 32;
   localparam int DECISION_LATENCY = 8;
   localparam int NOISE_GAP_MAX = 32;

@@ -681,8 +681,12 @@ module tce_refill
 
   assign accept_max = 6 * int'(words) + 64;
   assign feed_gap_max = 3 * int'(words) + 48;
-  assign excise_gap_max = 6 * int'(words) + 64;
   assign excise_accept = ls_accept && i_ls_job.kind == JOB_EXCISE;
+
+  // A pass can queue behind three inverse feeds and three forward blocks, and
+  // an interpolating feed behind a refill feed loses 12 cycles on the engine
+  // input. That is about 7 N/8 + 20 cycles, past 6 N/8 + 64 at N = 512.
+  assign excise_gap_max = 7 * int'(words) + 32 > accept_max ? 7 * int'(words) + 32 : accept_max;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

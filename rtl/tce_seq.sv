@@ -747,6 +747,7 @@ module tce_seq
   int unsigned start_wait_r;
   int unsigned quiet_r;
   int unsigned stall_r;
+  int unsigned response_max;
   int unsigned window;
   int unsigned words;
   int unsigned antennas;
@@ -760,8 +761,17 @@ module tce_seq
   assign words = 8 << cfg.n_log;
   assign antennas = int'(cfg.nrx_m1) + 1;
   assign detect_max = antennas * (2 * words + 2) + DETECT_TAIL;
-  assign window = (6 * words + 64 > 5 * words + 82 ? 6 * words + 64 : 5 * words + 82) + QUIET_MAX +
-      1;
+
+  // The slowest answer is a job acceptance (6 N/8 + 64), an excision result
+  // (7 N/8 + 32 at N = 512) or the oldest block, which can trail the one
+  // before it by a feed gap and the engine latency (5 N/8 + 82).
+  always_comb begin
+    response_max = 6 * words + 64;
+    if (EXCISION_EN != 0 && 7 * words + 32 > response_max) response_max = 7 * words + 32;
+    if (5 * words + 82 > response_max) response_max = 5 * words + 82;
+  end
+
+  assign window = response_max + QUIET_MAX + 1;
 
   always_comb begin
     request_open = o_ls_job_valid || o_fft_job_valid || state_r == SEQ_ANTENNA_WAIT ||

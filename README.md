@@ -209,7 +209,7 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision and detector at reset | at most 1 dB worse | met at all 56 points, worst +0.77 dB (N = 64, 8 taps, 5 dB, four tones); every interferer tone flagged and no other tone | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at every N in the default and `EXCISION_EN = 0` builds (job acceptance on both channels, feed gap and block order, excision gap and order up to N = 256), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 55 proofs and the bounded run pass in 21 min 40 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
+| Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at every N in the default and `EXCISION_EN = 0` builds (job acceptance on both channels, feed gap and block order, excision gap and order), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 55 proofs and the bounded run pass in 21 min 40 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order with their tags, latency 2 N/8 + 32), every N, each stage and the reorder buffer against its model and the engine with the models | proved, unbounded | first word exactly 33, 53, 86 and 151 cycles after the first input word at N = 64, 128, 256 and 512 | `make formal` (`tce_xform_stages`, `tce_xform_reorder`, `tce_xform_chain_n64` to `tce_xform_chain_n512`) |
 | Whole engine with its real stages, N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
@@ -460,33 +460,25 @@ feature or check not yet built.
   by simulation alone, including the same properties as concurrent SVA.
 - The sequencer proofs let the harness answer the units' requests at any
   time, except that an answer must come within a window of cycles of the one
-  before. That window rule is argued from the unit contracts and not proved
-  with the real units, and `a_answer_window` in `tce_seq` checks it in every
-  simulation case ("Sequencer" in the verification document).
+  before (513 cycles at N = 512, 481 in the `EXCISION_EN = 0` build). That
+  window rule is argued from the unit contracts, which are proved at every
+  N, and not proved with the real units together. `a_answer_window` in
+  `tce_seq` checks it in every simulation case ("Sequencer" in the
+  verification document).
 - Of the unit contracts that the sequencer proof assumes, the refill,
   tapdet and engine ones and the detector's scan bound are proved. The
   refill contracts are proved at every N in the default and
   `EXCISION_EN = 0` builds (the `NUM_BANKS = 1` build has the same refill
-  unit), apart from the excision bound at N = 512, which does not hold
-  (next item). The engine contract is proved with every stage replaced by
+  unit). The engine contract is proved with every stage replaced by
   the control model that its own proof checks it against. The real stages
   and the engine's own logic run together only in the bounded run
   (`tce_xform_bmc`, N = 64, 64 cycles).
-- The refill excision bound, 6 N/8 + 64 cycles (448 at N = 512), does not
-  hold at N = 512. A pass can wait behind up to three forward blocks and
-  three inverse feeds of the four LS job records, which is about 7 N/8
-  cycles, and an interpolating feed that follows a refill feed starts 12
-  cycles late because its read pipeline is 12 cycles longer. Directed
-  streams into `tce_refill` alone reach 450 cycles with three refill feeds
-  and 462 with refill, interpolating and refill feeds (126 and 238 at N =
-  128 and 256, within their bounds), and random streams failed
-  `a_excise_gap` in two of eight seeds. Those benches are not in the repository. At the top
-  level the sequencer keeps the queues shallower: 24 seeds at N = 512 with
-  BETA from 3 to 1,536 peaked at 416 cycles (`excision_mix_n512` holds the
-  seed that reached 416), and no case has failed the assertion. The
-  sequencer's answer window at N = 512 (481 cycles) rests on the 448
-  figure, so its progress bound at that size is not established. A bound
-  of about 7 N/8 + 18 cycles is argued, not proved.
+- The testbench's PROCESS bound (`tce_tb_progress`) still takes
+  6 N/8 + 64 cycles as the slowest refill answer, while the excision bound
+  is 7 N/8 + 32 at N = 512, so at that size its bound is below the
+  sequencer formula of the verification document ("Sequencer") by 32 cycles
+  a window. Its bounds stay far above the measured PROCESS times, so no
+  case comes near it.
 - The tapdet noise proof assumes that at most 9 inverse blocks wait for their
   noise result, because the divider takes 10 cycles a request and its queue
   holds 8. `tce_seq_noise` proves the count against the sequencer at the
