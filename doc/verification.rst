@@ -1230,8 +1230,9 @@ one-bank build keep the argued chain.
 In simulation, ``dv/tb/tce_tb_progress.sv`` checks in every top-level case
 that a claimed bank reaches FREE or READY, a PROCESS bank READY, and a READY
 bank FREE, within bounds computed from the packet's configuration, with the
-PROCESS bound given by the formula above. An INGEST bank counts a cycle only
-when a beat is accepted, when ``IDLE_LIMIT`` is not zero, or after the
+PROCESS bound given by the formula above, except that its excision term is
+6 N/8 + 64 cycles, 32 cycles short at N = 512 (a known issue). An INGEST
+bank counts a cycle only when a beat is accepted, when ``IDLE_LIMIT`` is not zero, or after the
 packet's TLAST, and READY and DRAIN count only cycles with the sink ready. A
 source or sink that stops therefore never fires the check, and it is armed
 in every case. Its bounds are loose (170,274 cycles at 4x4, N = 512 and three
@@ -1504,9 +1505,8 @@ between two inverse feeds hides the 12-cycle loss. At N = 64 a feed that
 has already launched can hold its block further out than a forward block
 (an interpolating feed launched in the acceptance cycle starts its block 22
 cycles later), but 6 N/8 + 64 leaves ample room there. At N = 256 and below,
-7 N/8 + 20 fits inside 6 N/8 + 64, which is why the runs at those sizes
-closed with the old figure. The contract takes 7 N/8 + 32 to keep 12 cycles
-of margin. At N = 512 the run also closes with the bound lowered to 7 N/8 +
+7 N/8 + 20 fits inside 6 N/8 + 64, so the bound keeps that figure there. At
+N = 512 the contract takes 7 N/8 + 32, which leaves 12 cycles of margin. At N = 512 the run also closes with the bound lowered to 7 N/8 +
 20, so no job stream waits longer than the case above, and its induction
 step fails at 7 N/8 + 14. Those two variants were run once outside ``make
 formal``.
@@ -1708,8 +1708,11 @@ min 40 s (load average 5 to 10), and the rows of every refill run come
 from that run. With the detector, all 21 proofs of that time and the
 bounded run passed in 5 min 16 s (load average about 15), and the times of
 ``tce_seq`` and ``tce_seq_bound`` below come from that run. The older proofs took longer there than below
-(``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s). The ``abc
-pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
+(``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s). With the excision run
+at N = 512 added, all 56 proofs and the bounded run passed in 29 min 17 s
+at a load average of 15 to 20, and the row of ``tce_refill_excise_n512``
+comes from that run, where the other excision runs took 136 to 170 s. The
+``abc pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
 before the claim-order assertion was added, and between 117 s and 157 s with
 it.
 With the jammed-tone detector in ingest, ``tce_ingest`` took 181 s,
@@ -1853,6 +1856,10 @@ the k-induction model of ``tce_ingest_max``.
      - k-induction (Bitwuzla), depth 1
      - pass
      - 76 s
+   * - ``tce_refill_excise_n512``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 179 s
    * - ``tce_refill_lemmas_no_excise_n64``
      - k-induction (Bitwuzla), depth 1
      - pass

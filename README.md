@@ -209,7 +209,7 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision and detector at reset | at most 1 dB worse | met at all 56 points, worst +0.77 dB (N = 64, 8 taps, 5 dB, four tones); every interferer tone flagged and no other tone | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at every N in the default and `EXCISION_EN = 0` builds (job acceptance on both channels, feed gap and block order, excision gap and order), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 55 proofs and the bounded run pass in 21 min 40 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
+| Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at every N in the default and `EXCISION_EN = 0` builds (job acceptance on both channels, feed gap and block order, excision gap and order), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 56 proofs and the bounded run pass in 29 min 17 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order with their tags, latency 2 N/8 + 32), every N, each stage and the reorder buffer against its model and the engine with the models | proved, unbounded | first word exactly 33, 53, 86 and 151 cycles after the first input word at N = 64, 128, 256 and 512 | `make formal` (`tce_xform_stages`, `tce_xform_reorder`, `tce_xform_chain_n64` to `tce_xform_chain_n512`) |
 | Whole engine with its real stages, N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
@@ -461,10 +461,9 @@ feature or check not yet built.
 - The sequencer proofs let the harness answer the units' requests at any
   time, except that an answer must come within a window of cycles of the one
   before (513 cycles at N = 512, 481 in the `EXCISION_EN = 0` build). That
-  window rule is argued from the unit contracts, which are proved at every
-  N, and not proved with the real units together. `a_answer_window` in
-  `tce_seq` checks it in every simulation case ("Sequencer" in the
-  verification document).
+  window rule is argued from the unit contracts and not proved with the real
+  units, and `a_answer_window` in `tce_seq` checks it in every simulation
+  case ("Sequencer" in the verification document).
 - Of the unit contracts that the sequencer proof assumes, the refill,
   tapdet and engine ones and the detector's scan bound are proved. The
   refill contracts are proved at every N in the default and
@@ -473,11 +472,10 @@ feature or check not yet built.
   the control model that its own proof checks it against. The real stages
   and the engine's own logic run together only in the bounded run
   (`tce_xform_bmc`, N = 64, 64 cycles).
-- The testbench's PROCESS bound (`tce_tb_progress`) still takes
-  6 N/8 + 64 cycles as the slowest refill answer, while the excision bound
-  is 7 N/8 + 32 at N = 512, so at that size its bound is below the
-  sequencer formula of the verification document ("Sequencer") by 32 cycles
-  a window. Its bounds stay far above the measured PROCESS times, so no
+- The testbench's PROCESS bound (`tce_tb_progress`) takes 6 N/8 + 64
+  cycles as the slowest refill answer, while the excision bound is
+  7 N/8 + 32 at N = 512, so at that size its bound is below the sequencer
+  formula of the verification document ("Sequencer") by 32 cycles a window. Its bounds stay far above the measured PROCESS times, so no
   case comes near it.
 - The tapdet noise proof assumes that at most 9 inverse blocks wait for their
   noise result, because the divider takes 10 cycles a request and its queue
