@@ -1265,10 +1265,10 @@ cycles to the packet and are not counted as an answer.
    * - ``tce_refill``
      - excision results in order, each within this many cycles of its
        acceptance or the previous result
-     - 6 N/8 + 64 cycles
-     - ``tce_refill_excise`` (N = 64), ``tce_refill_excise_n128`` and
-       ``tce_refill_excise_n256``, not at N = 512 (see "Unit contracts"). The
-       ``EXCISION_EN = 0`` build has no passes.
+     - max(6 N/8 + 64, 7 N/8 + 32) cycles
+     - ``tce_refill_excise`` (N = 64) and ``tce_refill_excise_n128`` to
+       ``tce_refill_excise_n512``. The ``EXCISION_EN = 0`` build has no
+       passes.
    * - ``tce_xform``
      - whole blocks in order, the first word after the last input word and
        within this many cycles of the first
@@ -1303,8 +1303,10 @@ each link record to its open requests. ``tce_seq_bound`` assumes those
 results and proves by k-induction (depth 2) that PROCESS ends within (links *
 (8 Niter - 2) + 2) * W + D cycles. That is 1,272 cycles at 1x1 with one
 iteration, 2,512 with two, 4,080 at 2x2 with one and 9,040 with two. In
-general W = max(6 N/8 + 64, 5 N/8 + 82) + LINKS + 17, which gives 481 at N =
-512.
+general W = max(6 N/8 + 64, 7 N/8 + 32, 5 N/8 + 82) + LINKS + 17, which gives
+155, 195, 289 and 513 cycles at N = 64, 128, 256 and 512. The second term is
+the excision bound, so the ``EXCISION_EN = 0`` build leaves it out and has 481
+cycles at N = 512.
 
 The proof covers N = 64, 1x1 and 2x2, one or two iterations, BETA and GAMMA
 zero or not, any detector result, antennas with and without known tones, and
@@ -1341,8 +1343,9 @@ one-bank build keep the argued chain.
 In simulation, ``dv/tb/tce_tb_progress.sv`` checks in every top-level case
 that a claimed bank reaches FREE or READY, a PROCESS bank READY, and a READY
 bank FREE, within bounds computed from the packet's configuration, with the
-PROCESS bound given by the formula above. An INGEST bank counts a cycle only
-when a beat is accepted, when ``IDLE_LIMIT`` is not zero, or after the
+PROCESS bound given by the formula above, except that its excision term is
+6 N/8 + 64 cycles, 32 cycles short at N = 512 (a known issue). An INGEST
+bank counts a cycle only when a beat is accepted, when ``IDLE_LIMIT`` is not zero, or after the
 packet's TLAST, and READY and DRAIN count only cycles with the sink ready. A
 source or sink that stops therefore never fires the check, and it is armed
 in every case. Its bounds are loose (170,274 cycles at 4x4, N = 512 and three
@@ -1501,7 +1504,7 @@ place of the bounded engine, outside ``make formal``, and did not decide in
 400 s.
 
 The refill contracts are proved on the whole unit at every N, in both builds
-that the unit has, apart from the excision bound at N = 512. The
+that the unit has. The
 harness (``formal/tce_refill_formal.sv``) runs ``tce_refill`` with free jobs
 on both channels, a free configuration apart from the size, and free data on
 the LS port, the slot ports and the excision state. Its parameters give the
@@ -1517,7 +1520,7 @@ the sequencer:
 * the LS channel carries excision passes and inverse feeds only, and no
   passes in the ``EXCISION_EN = 0`` build.
 
-The bounds run to 112 cycles at N = 64 and 448 at N = 512, far beyond the
+The bounds run to 112 cycles at N = 64 and 480 at N = 512, far beyond the
 depth at which an induction closes, and ``abc pdr`` did not decide the
 acceptance bound at N = 64 in 21 minutes (outside ``make formal``). We prove
 them by k-induction of depth 1 instead, in two steps. A lemma run
@@ -1578,8 +1581,8 @@ files have no suffix.
      - Runs at each size
    * - default
      - N = 64, 128, 256 and 512
-     - ``tce_refill_lemmas``, ``tce_refill_accept``, ``tce_refill_feed``,
-       and ``tce_refill_excise`` at N = 64 to 256
+     - ``tce_refill_lemmas``, ``tce_refill_accept``, ``tce_refill_feed``
+       and ``tce_refill_excise``
    * - ``EXCISION_EN = 0``
      - N = 64, 128, 256 and 512
      - ``tce_refill_lemmas_no_excise``, ``tce_refill_accept_no_excise``,
@@ -1587,27 +1590,51 @@ files have no suffix.
 
 The figures proved are 6 N/8 + 64 cycles for acceptance on either channel
 (112, 160, 256 and 448 cycles), 3 N/8 + 48 idle feed cycles (72, 96, 144
-and 240) and 6 N/8 + 64 cycles between excision results up to N = 256. The
-sequencer proof assumes the figures at N = 64. The ``NUM_BANKS = 1`` build
-has the same refill unit, so these runs cover it as well.
+and 240) and max(6 N/8 + 64, 7 N/8 + 32) cycles between excision results
+(112, 160, 256 and 480). The sequencer proof assumes the figures at N = 64.
+The ``NUM_BANKS = 1`` build has the same refill unit, so these runs cover it
+as well.
 
-The excision bound at N = 512 (448 cycles) is not proved, and it does not
-hold for every job stream that the harness allows. Its run, built like
-``tce_refill_excise`` at N = 512, fails in the induction step, with a pass
-that waits behind two forward jobs and three inverse feeds. A simulation of
-``tce_refill`` alone at N = 512 with random jobs on both channels, run once
-outside the repository's tests, then failed ``a_excise_gap`` in two of
-eight seeds: a pass accepted behind forward, refill, interpolating, forward
-and interpolating feeds had no result after 448 cycles. An interpolating
-feed that follows a refill feed on the LS port leaves 12 idle cycles on the
-engine input, because its latency is 12 cycles longer, and the bound has no
-room for them. In eight seeds at each of N = 64, 128 and 256 the same
-streams stayed within the bound (at most 63, 114 and 226 cycles against
-112, 160 and 256). Whether ``tce_seq`` can offer such a stream at 4x4 is not
-known, and no top-level case has failed the assertion.
+The excision bound needs its own term because a pass can wait behind more
+work than any job waits for at acceptance. The worst case is easiest to see
+at N = 512. A pass is accepted into the last free job record, behind a
+refill feed, an interpolating feed and another refill feed. In the same
+cycle a forward feed launches, and two more forward jobs sit ahead of the
+three inverse feeds in the block order, so six blocks are queued for the
+engine input. The forward block starts 6 cycles later, and the blocks follow
+it back to back up to the interpolating feed. That feed cannot launch before
+the refill feed ahead of it has finished its reads, and its latency is 12
+cycles longer (22 against 10), so its block starts 12 cycles late. The last
+refill block therefore starts 5 N/8 + 18 cycles after the acceptance, and its
+feed launches 10 cycles before that. The pass launches when that feed's N/8
+reads end and gives its result N/8 + 12 cycles later, 7 N/8 + 20 cycles
+after its acceptance (468 cycles at N = 512).
 
-For the excision bound at N = 512, the contract assertion of ``tce_refill``
-is checked in simulation only. The harness can also leave N free (``N_LOG`` = 4), which no run of ``make
+The ring holds four records and the forward queue two jobs next to the one
+feed under way, so no more blocks can be ahead of the pass. Jobs accepted
+after it never go ahead of the feeds it waits for, and a pass ahead of it
+restarts the count with its own result. Every other order of the three
+feeds gives the result at least 10 cycles sooner, and a forward block
+between two inverse feeds hides the 12-cycle loss. At N = 64 a feed that
+has already launched can hold its block further out than a forward block
+(an interpolating feed launched in the acceptance cycle starts its block 22
+cycles later), but 6 N/8 + 64 leaves ample room there. At N = 256 and below,
+7 N/8 + 20 fits inside 6 N/8 + 64, so the bound keeps that figure there. At
+N = 512 the contract takes 7 N/8 + 32, which leaves 12 cycles of margin. At N = 512 the run also closes with the bound lowered to 7 N/8 +
+20, so no job stream waits longer than the case above, and its induction
+step fails at 7 N/8 + 14. Those two variants were run once outside ``make
+formal``.
+
+The acceptance bound has no such term. A new LS job waits for the oldest job
+record only, which has no LS job ahead of it, so it waits for at most three
+forward blocks and its own block (about 4 N/8 + 8 cycles), or for the reads
+in progress and its own pass (about 2 N/8 + 13). A new forward job waits for
+the older queued forward job to launch. That job can follow one forward
+block under way and four inverse feeds, with two 12-cycle losses at most,
+so it launches within about 5 N/8 + 25 cycles. Both stay below 6 N/8 + 64 at
+every N, and the acceptance runs prove the figure at each size.
+
+The harness can also leave N free (``N_LOG`` = 4), which no run of ``make
 formal`` uses, because its lemma run alone took six minutes when it was run
 once outside ``make formal``.
 
@@ -1796,8 +1823,11 @@ min 40 s (load average 5 to 10), and the rows of every refill run come
 from that run. With the detector, all 21 proofs of that time and the
 bounded run passed in 5 min 16 s (load average about 15), and the times of
 ``tce_seq`` and ``tce_seq_bound`` below come from that run. The older proofs took longer there than below
-(``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s). The ``abc
-pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
+(``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s). With the excision run
+at N = 512 added, all 56 proofs and the bounded run passed in 29 min 17 s
+at a load average of 15 to 20, and the row of ``tce_refill_excise_n512``
+comes from that run, where the other excision runs took 136 to 170 s. The
+``abc pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
 before the claim-order assertion was added, and between 117 s and 157 s with
 it.
 With the jammed-tone detector in ingest, ``tce_ingest`` took 181 s,
@@ -1941,6 +1971,10 @@ the k-induction model of ``tce_ingest_max``.
      - k-induction (Bitwuzla), depth 1
      - pass
      - 76 s
+   * - ``tce_refill_excise_n512``
+     - k-induction (Bitwuzla), depth 1
+     - pass
+     - 179 s
    * - ``tce_refill_lemmas_no_excise_n64``
      - k-induction (Bitwuzla), depth 1
      - pass
