@@ -1343,13 +1343,14 @@ one-bank build keep the argued chain.
 In simulation, ``dv/tb/tce_tb_progress.sv`` checks in every top-level case
 that a claimed bank reaches FREE or READY, a PROCESS bank READY, and a READY
 bank FREE, within bounds computed from the packet's configuration, with the
-PROCESS bound given by the formula above, except that its excision term is
-6 N/8 + 64 cycles, 32 cycles short at N = 512 (a known issue). An INGEST
+PROCESS bound given by the formula above. It takes the excision term in
+every build, so in the ``EXCISION_EN = 0`` build its window at N = 512 is 32
+cycles longer than that build's own. An INGEST
 bank counts a cycle only when a beat is accepted, when ``IDLE_LIMIT`` is not zero, or after the
 packet's TLAST, and READY and DRAIN count only cycles with the sink ready. A
 source or sink that stops therefore never fires the check, and it is armed
-in every case. Its bounds are loose (170,274 cycles at 4x4, N = 512 and three
-iterations), so it finds hangs, not slowness.
+in every case. Its bounds are loose (181,602 cycles at 4x4, N = 512 and three
+iterations with ``GAMMA`` at 0), so it finds hangs, not slowness.
 
 Unit contracts
 ~~~~~~~~~~~~~~

@@ -55,6 +55,9 @@ module tce_tb_progress
     words = words_of_cfg(cfg);
     scans = cfg.gamma != '0 ? (int'(cfg.nrx_m1) + 1) * (2 * words + 2) + 14 : 0;
     response_max = 6 * words + 64;
+    if (7 * words + 32 > response_max) begin
+      response_max = 7 * words + 32;
+    end
     if ((3 * words + 48) + (2 * words + 32) + 2 > response_max) begin
       response_max = (3 * words + 48) + (2 * words + 32) + 2;
     end

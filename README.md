@@ -487,11 +487,6 @@ feature or check not yet built.
   the control model that its own proof checks it against. The real stages
   and the engine's own logic run together only in the bounded run
   (`tce_xform_bmc`, N = 64, 64 cycles).
-- The testbench's PROCESS bound (`tce_tb_progress`) takes 6 N/8 + 64
-  cycles as the slowest refill answer, while the excision bound is
-  7 N/8 + 32 at N = 512, so at that size its bound is below the sequencer
-  formula of the verification document ("Sequencer") by 32 cycles a window. Its bounds stay far above the measured PROCESS times, so no
-  case comes near it.
 - The tapdet noise proof assumes that at most 9 inverse blocks wait for their
   noise result, because the divider takes 10 cycles a request and its queue
   holds 8. `tce_seq_noise` proves the count against the sequencer at the
