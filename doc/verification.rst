@@ -973,7 +973,7 @@ Results
 ~~~~~~~
 
 These figures were measured by ``make test`` and ``make coverage-report``
-(the two steps of ``make coverage``) over 181 runs, all of them passing.
+(the two steps of ``make coverage``) over 218 runs, all of them passing.
 
 .. list-table::
    :header-rows: 1
@@ -983,7 +983,7 @@ These figures were measured by ``make test`` and ``make coverage-report``
      - Result
    * - Lines
      - 90%
-     - 2,938 of 2,940 (99.9%)
+     - 2,939 of 2,940 (99.9%)
    * - Branches
      - 90%
      - 844 of 850 (99.2%)
@@ -992,14 +992,18 @@ These figures were measured by ``make test`` and ``make coverage-report``
      - 71 of 71
 
 Reading the RTL, we believe the points below cannot be reached by any
-stimulus. They stay in the figures. The run above left 8 points unreached:
-seven of this list and the default item of the sequencer's state case
-(``tce_seq.sv`` line 484), which the detector step made unreachable because
-the state now uses all eight codes of its three bits. That line is now in
-``dv/coverage_waivers.txt``. One of the two ``tce_mem_banks`` points was reached
-by a case added with ``reset_during_apb``, ``tone_map_full_and_last`` and
-``idle_while_discarding``, and it has not yet been worked out which one. The
-both-banks-QUEUED state did not occur in those cases on the two-bank builds.
+stimulus. They stay in the figures. The run above left 7 points unreached
+(``tce_csr.sv`` line 164, ``tce_ingest.sv`` lines 242 and 474,
+``tce_mem_banks.sv`` line 174, ``tce_out.sv`` lines 337 and 357 and
+``tce_refill_forward.sv`` line 142), each a point of this list. The
+default item of the sequencer's state case (``tce_seq.sv`` line 484) is in
+``dv/coverage_waivers.txt``, because the detector step made it unreachable
+when the state came to use all eight codes of its three bits. The list's
+point for both banks QUEUED is not among the unreached ones since cases
+were added with ``reset_during_apb``, ``tone_map_full_and_last`` and
+``idle_while_discarding``, although the state did not occur in those cases
+on the two-bank builds. Which case and build reach it has not been worked
+out.
 
 .. list-table::
    :header-rows: 1
