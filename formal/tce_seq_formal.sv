@@ -558,7 +558,7 @@ module tce_seq_formal
   localparam logic [2:0] SEQ_DONE = 3'd6;
   localparam logic [2:0] SEQ_DETECT = 3'd7;
   localparam logic [2:0] SEQ_INIT = 3'd2;
-  localparam int HELPERS = LINKS + 14 * LINKS_USED + 15;
+  localparam int HELPERS = LINKS + 14 * LINKS_USED + 16;
 
   logic [     LINKS-1:0][2:0] phase;
   logic                       packet_set;
@@ -602,6 +602,7 @@ module tce_seq_formal
   always_comb begin
     logic [SLOTS-1:0] held;
     logic [LINKS_USED-1:0] holds;
+    logic [5:0] owed;
     held   = '0;
     holds  = '0;
     helper = '1;
@@ -725,6 +726,14 @@ module tce_seq_formal
         (out_left_r != '0 && !xform_first ? u_seq.out_active_r &&
          u_seq.out_link_r == LINK_W'(out_link_r) && u_seq.out_inverse_r == out_inverse_r :
          !u_seq.out_active_r);
+
+    // Noise credit, from the offer of an inverse job to its noise result
+    owed = 6'(ls_job_valid && ls_job.kind != JOB_EXCISE);
+    for (int l = 0; l < LINKS_USED; l++) begin
+      owed = owed + 6'(block_pending_r[l] && block_inverse_r[l]) +
+          6'(out_left_r != '0 && out_link_r == 2'(l) && out_inverse_r) + 6'(noise_pending_r[l]);
+    end
+    helper[LINKS+14*LINKS_USED+15] = 6'(u_seq.noise_owed_r) == owed;
 
     // Nothing is open for a link outside the run
     helper[LINKS+14*LINKS_USED+8] = u_seq.state_r == SEQ_RUN ||

@@ -79,6 +79,10 @@ module tce_seq
   localparam int LINK_COUNT_W = LINK_W + 1;
   localparam int ITER_W = 2;
 
+  // Tapdet queues 8 noise requests in front of a divider that holds one more
+  localparam int NOISE_OWED_MAX = 9;
+  localparam int OWED_W = 4;
+
   typedef enum logic [2:0] {
     SEQ_IDLE,
     SEQ_START,
@@ -214,11 +218,20 @@ module tce_seq
   assign ls_fire  = o_ls_job_valid && i_ls_job_ready;
   assign fft_fire = o_fft_job_valid && i_fft_job_ready;
 
+  // Noise credit. Every inverse job counts from its offer until its noise
+  // result, and no inverse job is offered once NOISE_OWED_MAX are owed. The
+  // tapdet request queue then cannot overflow, whatever the engine timing.
+  logic [OWED_W-1:0] noise_owed_r;
+  logic              noise_credit;
+  logic              ifft_offer;
+
+  assign noise_credit = noise_owed_r < OWED_W'(NOISE_OWED_MAX) || i_noise_valid;
+
   always_comb begin
     for (int l = 0; l < LINKS; l++) begin
       excise_ready[l] = state_r == SEQ_RUN && link_nxt[l].phase == LINK_EXCISE &&
           link_nxt[l].noise_pending == '0;
-      ifft_ready[l] = state_r == SEQ_RUN && link_nxt[l].phase == LINK_IFFT;
+      ifft_ready[l] = state_r == SEQ_RUN && link_nxt[l].phase == LINK_IFFT && noise_credit;
       fft_ready[l] = state_r == SEQ_RUN && link_nxt[l].phase == LINK_FFT;
     end
   end
@@ -283,6 +296,16 @@ module tce_seq
     end else begin
       if (!o_ls_job_valid || i_ls_job_ready) o_ls_job_valid <= ls_pick;
       if (!o_fft_job_valid || i_fft_job_ready) o_fft_job_valid <= fft_pick;
+    end
+  end
+
+  assign ifft_offer = (!o_ls_job_valid || i_ls_job_ready) && ls_pick && !ls_pick_excise;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noise_owed_r <= '0;
+    end else begin
+      noise_owed_r <= noise_owed_r + OWED_W'(ifft_offer) - OWED_W'(i_noise_valid);
     end
   end
 
@@ -674,6 +697,40 @@ module tce_seq
         link_r[l].phase == LINK_DONE && !link_r[l].flags.no_tones |->
         link_r[l].remaining == '0);
   end
+
+  // Noise credit covers every block that has left the engine without its
+  // noise result. The report counts the cycles in which the credit held an
+  // inverse job back.
+  logic [OWED_W+LINK_W:0] noise_pending_sum;
+  logic [LINKS-1:0] ifft_held;
+  int unsigned credit_held_r;
+
+  always_comb begin
+    noise_pending_sum = '0;
+    for (int l = 0; l < LINKS; l++) begin
+      noise_pending_sum += (OWED_W + LINK_W + 1)'(link_r[l].noise_pending);
+      ifft_held[l] = state_r == SEQ_RUN && link_nxt[l].phase == LINK_IFFT && !noise_credit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && (!o_ls_job_valid || i_ls_job_ready) && excise_ready == '0 &&
+        ifft_held != '0) begin
+      credit_held_r <= credit_held_r + 1;
+    end
+  end
+
+  initial credit_held_r = 0;
+
+  final $display("seq: the noise credit held inverse jobs back in %0d cycles", credit_held_r);
+
+  a_noise_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      noise_owed_r <= OWED_W'(NOISE_OWED_MAX) &&
+      (OWED_W + LINK_W + 1)'(noise_owed_r) >= noise_pending_sum);
+  a_noise_owed_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_IDLE |-> noise_owed_r == '0);
 
   // Excision jobs carry the excision level
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -497,6 +497,24 @@ module tce_tapdet
   a_noise_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       block_in_r - noise_out_r <= NOISE_WAITING_MAX);
+
+  // Largest count seen, reported at the end of the run
+  int unsigned noise_waiting_most_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && block_in_r - noise_out_r > noise_waiting_most_r) begin
+      noise_waiting_most_r <= block_in_r - noise_out_r;
+    end
+  end
+
+  initial noise_waiting_most_r = 0;
+
+  final
+    $display(
+        "tapdet: at most %0d inverse blocks waited for their noise result (limit %0d)",
+        noise_waiting_most_r,
+        NOISE_WAITING_MAX
+    );
 `endif
 
 endmodule
