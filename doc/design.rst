@@ -296,6 +296,15 @@ links whose next job is ready. At N = 64 the engine stays busy only if one
 loop takes at most about 128 cycles. A loop with an excision pass takes a
 little longer, which the latency figures of the specification absorb.
 
+Tapdet's divider takes 10 cycles a request and queues at most 8, while at
+N = 64 an inverse block can end every 8 cycles. The sequencer therefore
+keeps a noise credit. It counts each inverse job from the cycle it offers it
+to refill until the job's noise result returns, and it offers no inverse job
+while 9 are owed. At most 9 blocks can then wait in tapdet, which the queue
+and the divider hold. The count includes blocks still in refill and the
+engine, so it does reach 9 in ordinary packets at N = 64. In the test cases
+the hold moved no engine block and changed no cycle count.
+
 When every link is done and every final noise is in, seq starts tapdet's
 antenna noise step, stores the results in the bank's record and pulses
 ``process_done``. A new bank starts only when the engine is idle, because its

@@ -400,6 +400,10 @@ exercise.
        ``latency_worst_detect_n512``
      - the latency figures of the requirements, with the detector off and
        on
+   * - Noise credit
+     - ``noise_wait_4x4``
+     - at most 9 inverse blocks waiting for their noise result, at the
+       highest block rate of a 4x4 packet (see "Unit contracts")
 
 ``clear_meets_event`` puts a clear on every edge around an event, with
 every bit checked. With a stray beat accepted at edge t, a CLEAR_COUNTERS or
@@ -1171,7 +1175,7 @@ cycles to the packet and are not counted as an answer.
        of its last word or the previous result
      - 32 cycles
      - ``tce_tapdet_noise``, with at most 9 inverse blocks waiting
-       (``tce_seq_noise`` at the sizes of the sequencer proof)
+       (``tce_seq_credit``, every size)
    * - ``tce_tapdet``
      - the antenna step answered within
      - 16 cycles
@@ -1264,8 +1268,8 @@ cover N = 64 to 512 at once. The harness assumes only these input rules:
      - ``tce_seq``, which raises it only in ``SEQ_ANTENNA`` and waits for the
        answer in ``SEQ_ANTENNA_WAIT``
    * - At most 9 inverse blocks have ended without their noise result
-     - ``tce_seq_noise`` at the sizes of the sequencer proof, and argued for
-       larger ones (see below)
+     - ``tce_seq``, whose noise credit holds inverse jobs back
+       (``tce_seq_credit``, every size and build, see below)
 
 The three runs prove the three contracts of the table above.
 
@@ -1290,41 +1294,111 @@ The three runs prove the three contracts of the table above.
   21 cycles from the last word when the divider is idle, and 10 cycles
   between results when requests queue.
 
-The rate rule is needed because the divider takes 10 cycles a request while
-an inverse block at N = 64 can end every 8 cycles, and the request queue holds
-8. With at most 9 blocks waiting, the queue never overflows.
+The rule on waiting blocks is needed because the divider takes 10 cycles a
+request while an inverse block at N = 64 can end every 8 cycles, and the
+request queue holds 8. With at most 9 blocks waiting, the queue never
+overflows.
 
-``tce_seq_noise`` checks the count against the sequencer. It runs the
-sequencer harness (see "Sequencer") with the lemmas and properties of
-``tce_seq`` assumed, as ``tce_seq_bound`` does, and proves by k-induction
-(depth 2) that the inverse blocks that have left the engine without their
-noise result never number more than 9. The harness answers noise requests at
-any time, so the proof rests on the link records alone. At its sizes (at most
-four links, one or two iterations) a link owes at most one noise result per
-inverse block it has started, so the count never passes 8. The proof says
-nothing about 4x4, where 16 links could owe two results each by their
-records.
+The sequencer keeps this rule by construction. It counts every inverse job
+from the cycle it is offered to refill until its noise result comes back,
+and while 9 are owed it offers no inverse job, unless a result comes in that
+cycle. Excision and forward jobs are never held. Because every block that
+has left the engine without its noise result is still owed, tapdet can never
+have more than 9 waiting, whatever the engine and refill timing. We count from
+the offer because an offered job cannot be withdrawn.
 
-At larger sizes the count is held down by time, and this is argued, not
-proved. An engine block takes N/8 cycles, and each link's inverse and
-forward blocks alternate. Over any stretch of the engine output, the inverse
-blocks therefore outnumber the forward blocks by at most the number of links
-whose last block in the stretch is an inverse block. At the end of the
-stretch each such link either holds one of the 8 slots or has had its final
-forward job accepted with the block not yet out. Such blocks sit in refill's
-order queue (at most 8, an assertion in simulation), wait as its one
-scheduled forward feed or its one feed under way (read from the RTL), or are
-in the engine (at most 5 at N = 64 before their first output word, by
-``tce_xform_chain_n64``, and one leaving). That makes at most 24 links, so B
-blocks contain at most (B + 24)/2 inverse blocks. Take the stretch from the
-last cycle with no block waiting. At N =
-64, T cycles hold at most T/8 + 1 blocks, while the divider returns its first
-result within 21 cycles and the next ones every 10 cycles. The difference
-never exceeds 7 for any T, so 9 is not reached, and larger N only spaces the
-blocks further apart. In simulation, ``a_noise_waiting`` in ``tce_tapdet``
-asserts the bound of 9 in every case, next to the queue assertions in
-``tce_tapdet_noise``. It has held in ``tb_tapdet`` and in every top-level
-case of ``make test``. No case reports the largest count.
+``tce_seq_credit`` proves this by k-induction (depth 2) in each of the three
+builds. Every input of ``tce_seq`` is free, so the run covers every N, link
+count, iteration count, configuration and bank sequence at once. The harness
+(``formal/tce_seq_credit.sv``) decodes the engine output as tapdet does and
+assumes only these rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Given by
+   * - An inverse block starts on the engine output only while an accepted
+       inverse job has no block yet, and blocks are framed by their first and
+       last words
+     - ``tce_refill``, one block per accepted job in acceptance order, and
+       ``tce_xform``, whole blocks in order
+   * - A noise result comes only while an inverse block waits for it
+     - ``tce_tapdet_noise``
+
+The run shows that the count equals the offered inverse job, plus the
+accepted jobs whose block has not started, the open inverse block and the
+blocks waiting for their result, and that it never passes 9. The noise run
+and this run each assume the other's result. That is sound because the noise
+result is a register output, so each run needs the other's property only in
+earlier cycles. A bounded run of the same harness with the hold taken out of
+a copy of ``tce_seq`` was made once, and it reached 10 owed results in 14
+cycles, so the proof rests on the hold. In simulation, ``a_noise_owed`` in
+``tce_seq`` checks in every case that the count stays at 9 or below and
+covers the pending results of the link records.
+
+The count from the offer is larger than tapdet's own count, because it also
+holds the blocks still in refill and the engine. At N = 64 the credit is
+therefore reached in ordinary 4x4 packets, where tapdet has at most 4 blocks
+waiting, and it then holds an inverse job back for a few cycles. The table
+gives the 4x4 cases of ``make test``. Apart from the two runs of
+``noise_wait_4x4``, the credit held a job back in 15 runs, for 2 to 16 cycles
+each. All 206 runs that existed before the credit give exactly the same
+output and latency figures with it. In those 15 runs and in
+``noise_wait_4x4``, a trace of the engine output and the noise results was
+also compared once against the design without the credit, and every block and
+every result came in the same cycle. A pattern in which a held job leaves
+the engine input idle would cost a few cycles of latency, but it can never
+lose a result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Sizes
+     - Largest count waiting in tapdet
+     - Cycles with an inverse job held
+   * - ``basic_4x4_n64``, ``latency_n64``
+     - N = 64
+     - 4
+     - 4
+   * - ``latency_worst_n64``, ``latency_worst_detect_n64``
+     - N = 64
+     - 3
+     - 0
+   * - ``latency_excision``
+     - N = 64 and 512
+     - 3
+     - 2
+   * - ``latency_worst_no_excision``
+     - N = 64 and 512
+     - 4
+     - 16
+   * - ``latency_n512``, ``latency_worst_n512``,
+       ``latency_worst_detect_n512``, ``excision_mix_n512``
+     - N = 512
+     - 1
+     - 0
+   * - ``noise_wait_4x4`` (four iterations, BETA = 0)
+     - N = 64 to 512
+     - 4
+     - 20
+
+Every figure is the same in each build that runs the case. At the end of
+every run, ``tce_tapdet`` prints the largest count since the last reset, and
+``tce_seq`` the cycles since the last reset in which the credit held an
+inverse job back. A first run of ``make test``, with the largest count
+kept across resets, found at most 4 in every run, ``tb_tapdet`` included.
+
+``tce_seq_noise`` still runs the sequencer harness (see "Sequencer") with the
+lemmas and properties of ``tce_seq`` assumed, as ``tce_seq_bound`` does, and
+proves by k-induction (depth 2) that the inverse blocks that have left the
+engine without their noise result never number more than 9. At its sizes (at
+most four links, one or two iterations) a link owes at most one noise result
+per inverse job it has been offered, so neither count passes 8 there and the
+credit never holds a job back. That follows from the link records and is not
+a property of the run, which proves the bound of 9 only. A lemma of
+``tce_seq`` ties the credit count to the harness's open requests.
 
 The engine contract is proved in three steps at every size. Each stage of
 the engine is first shown to match a small control model, and the engine is
@@ -1690,6 +1764,11 @@ With the jammed-tone detector in ingest, ``tce_ingest`` took 181 s,
 load average of about 20, where ``tce_ingest`` without the detector took
 176 s and ``tce_ingest_max`` 10 s. The multipliers of the detector stay in
 the k-induction model of ``tce_ingest_max``.
+With the noise credit in ``tce_seq``, the sequencer runs and the tapdet
+noise run were made alone with ``make formal-<name>``, two at a time, but
+not the whole of ``make formal``. ``tce_seq`` took 84 s, ``tce_seq_bound``
+38 s, ``tce_seq_noise`` 9 s and ``tce_tapdet_noise`` 121 s, and the
+``tce_seq_credit`` row comes from that run.
 
 .. list-table::
    :header-rows: 1
@@ -1894,6 +1973,10 @@ the k-induction model of ``tce_ingest_max``.
      - k-induction, depth 2
      - pass
      - 16 s
+   * - ``tce_seq_credit``, three tasks
+     - k-induction, depth 2
+     - pass
+     - 3 s a task
    * - ``tce_xform_stages``, nine tasks
      - k-induction (Bitwuzla), depth 2
      - pass

@@ -699,8 +699,8 @@ module tce_seq
   end
 
   // Noise credit covers every block that has left the engine without its
-  // noise result. The report counts the cycles in which the credit held an
-  // inverse job back.
+  // noise result. The report counts the cycles since the last reset in which
+  // the credit held an inverse job back.
   logic [OWED_W+LINK_W:0] noise_pending_sum;
   logic [LINKS-1:0] ifft_held;
   int unsigned credit_held_r;
@@ -714,13 +714,12 @@ module tce_seq
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && (!o_ls_job_valid || i_ls_job_ready) && excise_ready == '0 &&
-        ifft_held != '0) begin
+    if (!i_rst_n) begin
+      credit_held_r <= 0;
+    end else if ((!o_ls_job_valid || i_ls_job_ready) && excise_ready == '0 && ifft_held != '0) begin
       credit_held_r <= credit_held_r + 1;
     end
   end
-
-  initial credit_held_r = 0;
 
   final $display("seq: the noise credit held inverse jobs back in %0d cycles", credit_held_r);
 

@@ -498,16 +498,16 @@ module tce_tapdet
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       block_in_r - noise_out_r <= NOISE_WAITING_MAX);
 
-  // Largest count seen, reported at the end of the run
+  // Largest count since the last reset, reported at the end of the run
   int unsigned noise_waiting_most_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && block_in_r - noise_out_r > noise_waiting_most_r) begin
+    if (!i_rst_n) begin
+      noise_waiting_most_r <= 0;
+    end else if (block_in_r - noise_out_r > noise_waiting_most_r) begin
       noise_waiting_most_r <= block_in_r - noise_out_r;
     end
   end
-
-  initial noise_waiting_most_r = 0;
 
   final
     $display(

@@ -82,7 +82,7 @@ Other targets:
 | `make pnr` | the OpenROAD flow to routing for one run of the layout plan (`UNIT=...`), then `syn/report.py` |
 | `make mutants` | planted-fault runs from `dv/mutants.tsv` |
 | `make equiv` | eqy proofs of the mutants that no test can kill, because they are equivalent |
-| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, the jammed-tone detector's scan bound, output order, transport, conversion and drain progress, sequencer progress and its noise count, the refill, tapdet and engine contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the whole engine |
+| `make formal` | SymbiYosys proofs of the bank state machine and its progress with the unit figures, ingest progress and bank pulses, the jammed-tone detector's scan bound, output order, transport, conversion and drain progress, sequencer progress, its noise count and its noise credit, the refill, tapdet and engine contracts of the sequencer proof, the block exponents, and the register counters and status bits, and a bounded run of the whole engine |
 | `make coverage` | `make test`, then `make coverage-report` |
 | `make coverage-report` | line and branch coverage of the last `make test`, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
@@ -212,6 +212,8 @@ requirements' own figures.
 | Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at every N in the default and `EXCISION_EN = 0` builds (job acceptance on both channels, feed gap and block order, excision gap and order up to N = 256), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 55 proofs and the bounded run pass in 21 min 40 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order with their tags, latency 2 N/8 + 32), every N, each stage and the reorder buffer against its model and the engine with the models | proved, unbounded | first word exactly 33, 53, 86 and 151 cycles after the first input word at N = 64, 128, 256 and 512 | `make formal` (`tce_xform_stages`, `tce_xform_reorder`, `tce_xform_chain_n64` to `tce_xform_chain_n512`) |
 | Whole engine with its real stages, N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
+| Tapdet noise queue: at most 9 inverse blocks wait for their noise result, held by the sequencer's noise credit, every size and build | proved, unbounded | pass, 3 s in each of the three builds | `make formal` (`tce_seq_credit`) |
+| Largest count of inverse blocks waiting for their noise result in simulation, limit 9 | at most 9 | 4 (4x4, N = 64), 1 at N = 512 | `make test` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 827,992 cells, 51 macros, worst setup slack +1,135.4 ps before placement, from the PROCESS bank select to the detector's near GAMMA product | `make synth` |
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 221,768 cells, of which the detector 143,720, worst setup slack +314.8 ps before placement | `make synth UNIT=tce_ingest` |
@@ -487,18 +489,13 @@ feature or check not yet built.
   sequencer's answer window at N = 512 (481 cycles) rests on the 448
   figure, so its progress bound at that size is not established. A bound
   of about 7 N/8 + 18 cycles is argued, not proved.
-- The tapdet noise proof assumes that at most 9 inverse blocks wait for their
-  noise result, because the divider takes 10 cycles a request and its queue
-  holds 8. `tce_seq_noise` proves the count against the sequencer at the
-  sequencer proof's sizes (at most four links, one or two iterations), where
-  the link records alone keep it at 8 or below. At 4x4 the records allow two
-  pending results on each of 16 links, and the bound rests on an argument
-  from the engine's block rate and the alternation of each link's inverse
-  and forward blocks (at most 7 at N = 64, see "Unit contracts" in the
-  verification document), which no tool checks. The assertion
-  `a_noise_waiting` in `tce_tapdet` checks the bound in every simulation
-  case, and it has held in `tb_tapdet` and in every top-level case of
-  `make test`. No case reports the largest count.
+- The noise credit in `tce_seq` counts an inverse job from its offer, so it
+  also counts blocks still in refill and the engine, and it holds inverse
+  jobs back in ordinary 4x4 packets at N = 64 (up to 20 cycles a run in
+  `noise_wait_4x4`). No output or latency figure of `make test` changed, and
+  a one-off trace comparison found the engine output unchanged in every run
+  where it held a job. No case has a held job that leaves the engine input
+  idle, and no test measures what such a pattern would cost in latency.
 - The block exponent proofs cover the units that form each exponent (e_LS,
   e_F and e_X in refill, the engine's output exponent, A(r) in ingest). The
   exponents that the sequencer and refill only carry between units are
