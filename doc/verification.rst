@@ -1764,11 +1764,12 @@ With the jammed-tone detector in ingest, ``tce_ingest`` took 181 s,
 load average of about 20, where ``tce_ingest`` without the detector took
 176 s and ``tce_ingest_max`` 10 s. The multipliers of the detector stay in
 the k-induction model of ``tce_ingest_max``.
-With the noise credit in ``tce_seq``, the sequencer runs and the tapdet
-noise run were made alone with ``make formal-<name>``, two at a time, but
-not the whole of ``make formal``. ``tce_seq`` took 84 s, ``tce_seq_bound``
-38 s, ``tce_seq_noise`` 9 s and ``tce_tapdet_noise`` 121 s, and the
-``tce_seq_credit`` row comes from that run.
+With the noise credit in ``tce_seq``, the seven runs that read
+``tce_seq`` or ``tce_tapdet`` were made with ``make -j 2`` of their own
+targets, but not the whole of ``make formal``. They passed in 1 min 55 s.
+``tce_seq`` took 72 s, ``tce_seq_bound`` 34 s, ``tce_seq_noise`` 5 s and
+``tce_tapdet_noise`` 62 s, and the ``tce_seq_credit`` row comes from that
+run.
 
 .. list-table::
    :header-rows: 1
@@ -1976,7 +1977,7 @@ not the whole of ``make formal``. ``tce_seq`` took 84 s, ``tce_seq_bound``
    * - ``tce_seq_credit``, three tasks
      - k-induction, depth 2
      - pass
-     - 3 s a task
+     - 3 to 4 s a task
    * - ``tce_xform_stages``, nine tasks
      - k-induction (Bitwuzla), depth 2
      - pass

@@ -212,7 +212,7 @@ requirements' own figures.
 | Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at every N in the default and `EXCISION_EN = 0` builds (job acceptance on both channels, feed gap and block order, excision gap and order up to N = 256), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 55 proofs and the bounded run pass in 21 min 40 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order with their tags, latency 2 N/8 + 32), every N, each stage and the reorder buffer against its model and the engine with the models | proved, unbounded | first word exactly 33, 53, 86 and 151 cycles after the first input word at N = 64, 128, 256 and 512 | `make formal` (`tce_xform_stages`, `tce_xform_reorder`, `tce_xform_chain_n64` to `tce_xform_chain_n512`) |
 | Whole engine with its real stages, N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
-| Tapdet noise queue: at most 9 inverse blocks wait for their noise result, held by the sequencer's noise credit, every size and build | proved, unbounded | pass, 3 s in each of the three builds | `make formal` (`tce_seq_credit`) |
+| Tapdet noise queue: at most 9 inverse blocks wait for their noise result, held by the sequencer's noise credit, every size and build | proved, unbounded | pass, 3 to 4 s in each of the three builds | `make formal` (`tce_seq_credit`) |
 | Largest count of inverse blocks waiting for their noise result in simulation, limit 9 | at most 9 | 4 (4x4, N = 64), 1 at N = 512 | `make test` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 827,992 cells, 51 macros, worst setup slack +1,135.4 ps before placement, from the PROCESS bank select to the detector's near GAMMA product | `make synth` |
