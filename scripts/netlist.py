@@ -35,9 +35,9 @@ MACRO_MODELS = "dv/tb/tce_nl_macros.v"
 RESET_BENCH = "dv/tb/tb_netlist_reset.v"
 # Available memory each check needs before it starts, in GB. It is also the
 # limit of each step, shared equally by the steps that run side by side. The
-# Icarus build of the whole block peaks at 7 GB. The top-level case is held to
-# what a machine running layout has free.
-MEMORY_NEEDED = {"top": 6, "reset": 8}
+# Icarus build of the whole block with the detector needs more than 8 GB, and
+# the testbench build of the top-level case peaks near 6 GB.
+MEMORY_NEEDED = {"top": 8, "reset": 12}
 # Netlist text of one separately built block, its module and everything below
 # it. A subtree under the minimum is built inside its parent, to save a
 # Verilator run and a compile. Above the maximum its children are split off.

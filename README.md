@@ -122,78 +122,15 @@ verilation and linking use one core.
 ### Netlist checks
 
 Before a release, `make netlist` checks the gate-level netlist of the whole
-block. It first brings the `make synth` netlist up to date, which reruns
-synthesis only when the RTL has changed. It then runs two checks, both with
-the RAM macro models in `dv/tb/tce_nl_macros.v`:
-
-- `basic_4x4_n64` through the top-level testbench in Verilator, with
-  `TCE_NETLIST` defined so that the testbench instantiates the netlist,
-  random initial state and the port and bank assertions bound to `tce_top`.
-  Every output beat must match the model exactly, as in the RTL run.
-- leaving reset in Icarus (`dv/tb/tb_netlist_reset.v`) with the ASAP7
-  Verilog cell models, where every flop and RAM word starts unknown and data
-  inputs stay unknown while their valid or select is low. TREADY, TVALID,
-  TLAST, PREADY, PSLVERR and `o_irq` must be known and at their specified
-  values in every cycle from the first edge of a four-cycle reset to 400
-  cycles after it, with an ID read in the first cycle after reset and a
-  write to ID that must fail. Icarus does not parse the package's
-  struct-constant syntax, so this bench reads only the netlist.
-
-The whole block does not fit one Verilator build. Even with every cell
-replaced by plain gates, Verilator's front end took 7.8 GB for it. The
-top-level case therefore builds the netlist module by module:
-
-1. The netlist is split into one file per module. Synthesis names each
-   module after its instance (`tce_xform_sdf$tce_top.u_xform.u_d4`), and the
-   split renames it to a plain name (`tce_xform_sdf_tce_top_u_xform_u_d4`).
-2. Yosys replaces the standard cells of each module by the functions of
-   their ASAP7 Liberty views, in one run per module, with the modules below
-   it read as black boxes.
-3. Every subtree of 1 to 12 MB of netlist text becomes a block. These are
-   the units and the submodules of `tce_xform` and `tce_refill`, 19 blocks in
-   all. Each block is verilated into a library of its own
-   (`verilator --lib-create`) and then compiled in a separate step.
-4. The testbench build links the 19 libraries with `tce_top`, the own logic
-   of `tce_xform` and `tce_refill`, and their small submodules.
-
-Synthesis splits each vector between the units into one wire per bit
-(`bank_state[0]` to `bank_state[5]`), so step 2 joins these wires of
-`tce_top` back into vectors under their RTL names for the bound checkers. A
-module or block whose netlist text has not changed is not converted or built
-again. To see that the case reads the netlist, we inverted one TDATA bit in
-a copy of the `tce_out` gate file, and the same case then failed 214 of its
-268 checks.
-
-Each check has a memory figure, 6 GB for the top-level case and 8 GB for
-the reset check. The machine must have that much available when the check
-starts. Steps that run side by side (two at a time with `JOBS=2`) share the
-figure equally, and a step whose processes together hold more than its share
-is stopped. The target fails when a tool, the netlist or a closing line is
-missing, when a step crashes, is stopped or times out, and when the memory
-is not available. `scripts/netlist.py --netlist FILE` runs the same checks
-on a netlist that is already there, and `--memory-limit` gives another
-figure.
-
-`make netlist` stays out of CI because synthesis alone takes about an hour
-and a half. It runs by hand before a release, on a machine with at least
-8 GB available. Both checks run the default build only, because the reduced
-builds are not synthesized, and both run with zero delays, so they check
-function and not timing. These are the steps as measured on the netlist of
-one `make synth` run of the RTL, with `JOBS=2`, on a machine shared with
-layout runs:
-
-| Step | Wall time | Peak memory | Command |
-| --- | --- | --- | --- |
-| Whole-block synthesis, 666,918 cells | 1 h 27 min | 3.8 GB | `make synth` |
-| Split into 104 module files | 10 s | 0.2 GB in the script itself | `make netlist` (top-level case) |
-| Standard cells to gates, 104 Yosys runs, two at a time | 211 s, longest run 48 s | 1.03 GB in the largest run (the lane twiddles of `tce_xform`) | same |
-| Verilation of 19 blocks, two at a time | 407 s, longest run 117 s | 1.43 GB in the largest run (same module) | same |
-| C++ compile of 19 blocks at `-O0`, two at a time | 737 s, longest run 170 s | 0.57 GB in the largest run | same |
-| Testbench build and link | 68 s | 1.05 GB | same |
-| `basic_4x4_n64` run on the netlist, about 1,340 cycles, 268 checks passed | 17 s | 0.11 GB | same |
-| Whole top-level case from an empty build folder | 24 min 14 s | 1.41 GB in its largest process | same |
-| Icarus build of the netlist and harness | 100 s | 7.0 GB | `make netlist` (reset check) |
-| Icarus reset run, 407 checked cycles | 150 s | 2.5 GB | same |
+block, outside CI, because synthesis alone takes nearly two hours. It runs
+`basic_4x4_n64` through the top-level testbench in Verilator on the netlist,
+every output beat compared exactly with the model, and it leaves reset from
+X in Icarus with the ASAP7 cell models, where every control output must be
+known and at its reset value in every cycle. Both checks run the default
+build with zero delays, so they check function and not timing, and they
+need a machine with 12 GB available. How the netlist is split to fit
+Verilator, the memory figures and the step times are in the verification
+document ("Netlist checks").
 
 ## Measured results
 
