@@ -113,10 +113,10 @@ module tce_ingest_detect_formal
   assign requests = bound - ELAPSED_W'(SCAN_TAIL);
 
   assign stage_valid = {
-    u_detect.product_tag_r.valid,
-    u_detect.near_tag_r.valid,
-    u_detect.quad_tag_r.valid,
-    u_detect.window_tag_r.valid,
+    u_detect.u_near.product_tag_r.valid,
+    u_detect.u_near.near_tag_r.valid,
+    u_detect.u_near.quad_tag_r.valid,
+    u_detect.u_near.window_tag_r.valid,
     u_detect.kept_tag_r.valid,
     u_detect.censor_tag_r.valid,
     u_detect.tone_tag_r.valid,
@@ -127,10 +127,10 @@ module tce_ingest_detect_formal
   };
 
   assign stage_last = {
-    u_detect.product_tag_r.scan_last,
-    u_detect.near_tag_r.scan_last,
-    u_detect.quad_tag_r.scan_last,
-    u_detect.window_tag_r.scan_last,
+    u_detect.u_near.product_tag_r.scan_last,
+    u_detect.u_near.near_tag_r.scan_last,
+    u_detect.u_near.quad_tag_r.scan_last,
+    u_detect.u_near.window_tag_r.scan_last,
     u_detect.kept_tag_r.scan_last,
     u_detect.censor_tag_r.scan_last,
     u_detect.tone_tag_r.scan_last,
@@ -141,10 +141,10 @@ module tce_ingest_detect_formal
   };
 
   assign stage_test = {
-    u_detect.product_tag_r.second && u_detect.product_tag_r.test,
-    u_detect.near_tag_r.second && u_detect.near_tag_r.test,
-    u_detect.quad_tag_r.second && u_detect.quad_tag_r.test,
-    u_detect.window_tag_r.second && u_detect.window_tag_r.test,
+    u_detect.u_near.product_tag_r.second && u_detect.u_near.product_tag_r.test,
+    u_detect.u_near.near_tag_r.second && u_detect.u_near.near_tag_r.test,
+    u_detect.u_near.quad_tag_r.second && u_detect.u_near.quad_tag_r.test,
+    u_detect.u_near.window_tag_r.second && u_detect.u_near.window_tag_r.test,
     u_detect.kept_tag_r.second && u_detect.kept_tag_r.test,
     u_detect.censor_tag_r.second && u_detect.censor_tag_r.test,
     u_detect.tone_tag_r.second && u_detect.tone_tag_r.test,
@@ -155,10 +155,10 @@ module tce_ingest_detect_formal
   };
 
   assign stage_group_last = {
-    u_detect.product_tag_r.group_last,
-    u_detect.near_tag_r.group_last,
-    u_detect.quad_tag_r.group_last,
-    u_detect.window_tag_r.group_last,
+    u_detect.u_near.product_tag_r.group_last,
+    u_detect.u_near.near_tag_r.group_last,
+    u_detect.u_near.quad_tag_r.group_last,
+    u_detect.u_near.window_tag_r.group_last,
     u_detect.kept_tag_r.group_last,
     u_detect.censor_tag_r.group_last,
     u_detect.tone_tag_r.group_last,

@@ -8,6 +8,7 @@
 // clears the LS port's known flags once the scans are done.
 module tce_ingest_detect
   import tce_pkg::*;
+  import tce_ingest_detect_pkg::*;
 #(
     parameter int SAMPLE_SUM_W   = 35,
     parameter int SAMPLE_COUNT_W = 12
@@ -43,34 +44,13 @@ module tce_ingest_detect
 );
 
   localparam int CENSOR_SHIFT = 2;
-  localparam int NEAR_FIRST = 4;
-  localparam int NEAR_WIDTH = 4;
-  localparam int WINDOW = 3 * LANES;
   localparam int STEP_W = WORD_W + 1;
   localparam int FLAG_COUNT_MAX = 255;
 
-  localparam int SQUARE_W = 2 * IN_W - 1;
-  localparam int SYMBOL_POWER_W = SQUARE_W + 1;
-  localparam int PAIR_POWER_W = SYMBOL_POWER_W + 1;
-  localparam int TONE_POWER_W = PAIR_POWER_W + 1;
   localparam int CENSOR_PRODUCT_W = TONE_POWER_W + SAMPLE_COUNT_W;
   localparam int LIMIT_W = SAMPLE_SUM_W + 4;
-  localparam int KEPT_SUM_W = TONE_POWER_W + TONE_W;
-  localparam int QUARTER_SUM_W = TONE_POWER_W + 2;
-  localparam int QUARTER_COUNT_W = 3;
-  localparam int NEAR_SUM_W = TONE_POWER_W + 3;
-  localparam int NEAR_COUNT_W = 4;
-  localparam int GAMMA_W = 8;
   localparam int GAMMA_HALF_W = GAMMA_W / 2;
-  localparam int GAMMA_KEPT_W = GAMMA_W + KEPT_SUM_W;
-  localparam int MEAN_PRODUCT_W = TONE_POWER_W + COUNT_W;
-  localparam int NEAR_PRODUCT_W = GAMMA_W + NEAR_SUM_W;
-  localparam int LOCAL_PRODUCT_W = TONE_POWER_W + NEAR_COUNT_W;
   localparam int LANE_W = $clog2(LANES);
-  localparam int LANE_COUNT_W = LANE_W + 1;
-
-  // First window entry of the lower and of the upper neighbours of middle tone 0
-  localparam int NEAR_START[2] = '{LANES - NEAR_FIRST - NEAR_WIDTH + 1, LANES + NEAR_FIRST};
 
   // Requests end SCAN_TAIL cycles before the done pulse, and the first one is
   // issued in the cycle after the start
@@ -82,25 +62,6 @@ module tce_ingest_detect
     SCAN_KEPT = 2'd1,
     SCAN_TEST = 2'd2
   } scan_state_e;
-
-  typedef struct packed {
-    logic valid;
-    logic second;
-    logic [ANT_W-1:0] ant;
-    logic ant_last;
-    logic test;
-    logic [WORD_W-1:0] test_group;
-    logic group_last;
-    logic scan_last;
-  } scan_tag_t;
-
-  typedef logic [TONE_POWER_W-1:0] tone_power_t;
-
-  typedef struct packed {
-    tone_power_t power;
-    logic kept;
-    logic known;
-  } window_entry_t;
 
   // Request sequencer
   scan_state_e state_r;
@@ -156,27 +117,11 @@ module tce_ingest_detect
   logic [NRX_MAX-1:0][GAMMA_KEPT_W-1:0] gamma_kept_r;
   logic [NRX_MAX-1:0] kept_live_r;
 
-  // Windows and tests
-  window_entry_t [NRX_MAX-1:0][WINDOW-1:0] window_r;
-  scan_tag_t window_tag_r;
-  window_entry_t [WINDOW-1:0] window;
-  scan_tag_t quad_tag_r;
-  logic [1:0][LANES-1:0][QUARTER_SUM_W-1:0] quad_sum_r;
-  logic [1:0][LANES-1:0][QUARTER_COUNT_W-1:0] quad_count_r;
-  tone_power_t [LANES-1:0] quad_power_r;
-  logic [LANES-1:0] quad_known_r;
-  scan_tag_t near_tag_r;
-  logic [LANES-1:0][NEAR_SUM_W-1:0] near_sum_r;
-  logic [LANES-1:0][NEAR_COUNT_W-1:0] near_count_r;
-  tone_power_t [LANES-1:0] near_power_r;
-  logic [LANES-1:0] near_known_r;
+  // Tested words and rows
   /* verilator lint_off UNUSEDSIGNAL */
-  scan_tag_t product_tag_r;
+  scan_tag_t product_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LANES-1:0][MEAN_PRODUCT_W-1:0] mean_product_r;
-  logic [LANES-1:0][NEAR_PRODUCT_W-1:0] near_product_r;
-  logic [LANES-1:0][LOCAL_PRODUCT_W-1:0] local_product_r;
-  logic [LANES-1:0] product_known_r;
+  logic [LANES-1:0] product_known;
   logic [LANES-1:0] raised;
   logic [LANES-1:0] row_r;
   logic [LANES-1:0] row_nxt;
@@ -206,13 +151,6 @@ module tce_ingest_detect
   logic flag_read_r;
   logic [WORD_W-1:0] flag_group_r;
   logic [LS_LATENCY:2][LANES-1:0] flag_pipe_r;
-
-  function automatic logic [LANE_COUNT_W-1:0] count_ones(input logic [LANES-1:0] bits);
-    logic [LANE_COUNT_W-1:0] total;
-    total = '0;
-    for (int j = 0; j < LANES; j++) total += LANE_COUNT_W'(bits[j]);
-    return total;
-  endfunction
 
   // Request sequencer
   assign group_top = WORD_W'(words_of(i_n_log) - 1);
@@ -451,98 +389,32 @@ module tce_ingest_detect
     end
   end
 
-  // Window of three groups per antenna, shifted by each word of the second scan
-  always_ff @(posedge i_clk) begin
-    if (kept_tag_r.valid && kept_tag_r.second) begin
-      for (int e = 0; e < 2 * LANES; e++) begin
-        window_r[kept_tag_r.ant][e] <= window_r[kept_tag_r.ant][e+LANES];
-      end
-      for (int j = 0; j < LANES; j++) begin
-        window_r[kept_tag_r.ant][2*LANES+j] <= '{
-            power: kept_power_r[j],
-            kept: kept_r[j],
-            known: kept_known_r[j]
-        };
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      window_tag_r <= '0;
-    end else begin
-      window_tag_r <= kept_tag_r.second && kept_tag_r.test ? kept_tag_r : '0;
-    end
-  end
-
-  // Four-tone sums of kept neighbours, then Pnear and Nnear of the middle tones
-  assign window = window_r[window_tag_r.ant];
-
-  always_ff @(posedge i_clk) begin
-    for (int j = 0; j < LANES; j++) begin
-      for (int side = 0; side < 2; side++) begin
-        logic [NEAR_WIDTH-1:0][QUARTER_SUM_W-1:0] term;
-        logic [NEAR_WIDTH-1:0] kept;
-        for (int e = 0; e < NEAR_WIDTH; e++) begin
-          kept[e] = window[NEAR_START[side]+j+e].kept;
-          term[e] = kept[e] ? QUARTER_SUM_W'(window[NEAR_START[side]+j+e].power) : '0;
-        end
-        quad_sum_r[side][j]   <= (term[0] + term[1]) + (term[2] + term[3]);
-        quad_count_r[side][j] <= QUARTER_COUNT_W'(count_ones(LANES'(kept)));
-      end
-      quad_power_r[j] <= window[LANES+j].power;
-      quad_known_r[j] <= window[LANES+j].known;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int j = 0; j < LANES; j++) begin
-      near_sum_r[j]   <= NEAR_SUM_W'(quad_sum_r[0][j]) + NEAR_SUM_W'(quad_sum_r[1][j]);
-      near_count_r[j] <= NEAR_COUNT_W'(quad_count_r[0][j]) + NEAR_COUNT_W'(quad_count_r[1][j]);
-    end
-    near_power_r <= quad_power_r;
-    near_known_r <= quad_known_r;
-  end
-
-  // Products of both tests
-  always_ff @(posedge i_clk) begin
-    for (int j = 0; j < LANES; j++) begin
-      mean_product_r[j] <= MEAN_PRODUCT_W'(near_power_r[j])
-          * MEAN_PRODUCT_W'(kept_count_r[near_tag_r.ant]);
-      near_product_r[j] <= NEAR_PRODUCT_W'(near_sum_r[j]) * NEAR_PRODUCT_W'(i_gamma);
-      local_product_r[j] <= LOCAL_PRODUCT_W'(near_power_r[j]) * LOCAL_PRODUCT_W'(near_count_r[j]);
-    end
-    product_known_r <= near_known_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      quad_tag_r <= '0;
-      near_tag_r <= '0;
-      product_tag_r <= '0;
-    end else begin
-      quad_tag_r <= window_tag_r;
-      near_tag_r <= quad_tag_r;
-      product_tag_r <= near_tag_r;
-    end
-  end
+  // Windows and neighbour test of the second scan
+  tce_ingest_detect_near u_near (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_tag       (kept_tag_r),
+      .i_power     (kept_power_r),
+      .i_kept      (kept_r),
+      .i_known     (kept_known_r),
+      .i_gamma     (i_gamma),
+      .i_kept_count(kept_count_r),
+      .i_gamma_kept(gamma_kept_r),
+      .i_kept_live (kept_live_r),
+      .o_tag       (product_tag),
+      .o_known     (product_known),
+      .o_raised    (raised)
+  );
 
   // Raised tones, shared over the antennas of the group
-  always_comb begin
-    for (int j = 0; j < LANES; j++) begin
-      raised[j] = product_known_r[j] && kept_live_r[product_tag_r.ant]
-          && GAMMA_KEPT_W'(mean_product_r[j]) > gamma_kept_r[product_tag_r.ant]
-          && NEAR_PRODUCT_W'(local_product_r[j]) > near_product_r[j];
-    end
-    row_nxt = (product_tag_r.ant == '0 ? '0 : row_r) | raised;
-  end
+  assign row_nxt = (product_tag.ant == '0 ? '0 : row_r) | raised;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       group_known_r <= '0;
-    end else if (product_tag_r.valid) begin
+    end else if (product_tag.valid) begin
       row_r <= row_nxt;
-      group_known_r[product_tag_r.ant] <= product_known_r;
+      group_known_r[product_tag.ant] <= product_known;
     end
   end
 
@@ -551,16 +423,16 @@ module tce_ingest_detect
       share_valid_r <= 1'b0;
       share_last_r  <= 1'b0;
     end else begin
-      share_valid_r <= product_tag_r.valid && product_tag_r.group_last;
-      share_last_r  <= product_tag_r.valid && product_tag_r.scan_last;
+      share_valid_r <= product_tag.valid && product_tag.group_last;
+      share_last_r  <= product_tag.valid && product_tag.scan_last;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    share_group_r <= product_tag_r.test_group;
+    share_group_r <= product_tag.test_group;
     share_row_r   <= row_nxt;
     for (int a = 0; a < NRX_MAX; a++) begin
-      share_known_r[a] <= product_tag_r.ant == ANT_W'(a) ? product_known_r : group_known_r[a];
+      share_known_r[a] <= product_tag.ant == ANT_W'(a) ? product_known : group_known_r[a];
     end
   end
 
