@@ -179,6 +179,16 @@ never from the LS port.
        left of each antenna. K, the flagged count and the last known tone
        are updated, and the done pulse follows
 
+The window, quad, near, product and raise stages form their own module,
+``tce_ingest_detect_near``. It takes the kept stage's tag and the power, kept
+bit and known bit of all eight lanes, holds the four antenna windows, and
+returns the raised bits of the tested word with its tag and known bits.
+Nkept, GAMMA * Pkept and the live bit of each antenna come in from the first
+scan's stages, which stay in ``tce_ingest_detect`` with the request
+sequencer, the front end, the rows, the flag file and the per-antenna
+results. The boundary lets the neighbour sums of all eight lanes be laid out
+in one run (README, "Layout").
+
 The scans issue Nrx N/8 + Nrx (N/8 + 2) requests from the cycle after
 ``detect_start``, and the done pulse comes exactly Nrx (2 N/8 + 2) + 14
 cycles after ``detect_start``, 86 cycles at 4x4 and N = 64 and 534 at N =

@@ -12,6 +12,7 @@ RUN_LIST_tce_layout_cross = rtl/tce_xform.f
 RUN_LIST_tce_layout_tapdet = rtl/tce_tapdet.f
 RUN_LIST_tce_layout_ingest = rtl/tce_ingest.f
 RUN_LIST_tce_layout_detect = rtl/tce_ingest.f
+RUN_LIST_tce_layout_near = rtl/tce_ingest.f
 RUN_LIST_tce_layout_refill = rtl/tce_refill.f
 RUN_LIST_tce_layout_interp = rtl/tce_refill.f
 RUN_LIST_tce_layout_xform = rtl/tce_xform.f
