@@ -14,6 +14,7 @@
 // middle tone, four to seven tones away on either side, fall on the other
 // seven lanes, so with one lane driven the four-tone sums, the near sum and
 // the GAMMA product of the near sum are zero and the compare is against zero.
+// The run of tce_layout_near lays them out on all eight lanes.
 module tce_layout_detect
   import tce_pkg::*;
 #(

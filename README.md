@@ -265,7 +265,7 @@ the other runs keep the hierarchy.
 
 | Unit | Cells (`make synth UNIT=...`) | Runs of `make pnr UNIT=...`, cells | Left out of the runs |
 | --- | --- | --- | --- |
-| tce_ingest | 221,768, of which `tce_ingest_detect` 143,720 | `tce_ingest_ls` 28,273, `tce_layout_ingest` 38,862, `tce_layout_detect` 25,863 | antennas 1 to 3 of the beat rotation, gathering, saturation checks and sample powers, lanes 0 to 6 of the detector's scan (squares, tone powers, censor and test products), and the detector's neighbour power sums (four-tone sums, near sums and their GAMMA products) |
+| tce_ingest | 222,518, of which `tce_ingest_detect` 94,351 and its `tce_ingest_detect_near` 49,930 | `tce_ingest_ls` 28,273, `tce_layout_ingest` 38,862, `tce_layout_detect` 25,863, `tce_layout_near` 28,708 | antennas 1 to 3 of the beat rotation, gathering, saturation checks and sample powers, lanes 0 to 6 of the detector's scan front end (squares, tone powers and censor products) and of its Ptone * Nkept products, and antennas 1 to 3 of the detector's neighbour windows |
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
 | tce_refill | 107,514 | `tce_layout_interp` 17,862, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register, and output lanes 1 to 6 of the interpolating feed's neighbour selection and ramp arithmetic |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_layout_cross` 9,800, `tce_xform_reorder` 13,217 and 8 macros, `tce_layout_xform` 15,171 | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and output lanes 0 to 6 of the cross-lane butterfly |
@@ -323,6 +323,19 @@ The wrappers are these:
   middle tone lie on the other seven lanes. A run with the samples of lanes
   3 and 7, which are neighbours of each other on both sides, keeps only one
   adder of each near sum and is 42,639 cells.
+- `tce_layout_near` lays out the detector's neighbour test
+  (`tce_ingest_detect_near`) with every lane of the kept stage driven. The
+  window entries, the four-tone sums on either side, Pnear and Nnear, the
+  GAMMA * Pnear and Ptone * Nnear products and the neighbour compare of all
+  eight middle tones are whole. The tag's antenna is tied to 0, so the
+  windows of antennas 1 to 3 are never written and synthesis removes them.
+  Nkept is tied to 1, which turns Ptone * Nkept into Ptone, removes the
+  eight multipliers of the mean test and narrows its compare to the width of
+  Ptone. Lane 7 of that product and compare is in `tce_layout_detect`. The
+  raised bits leave the submodule from the compares without a register, so
+  the worst path before placement runs from the GAMMA * Pkept input to a
+  raised output (+335.6 ps, `make synth UNIT=tce_layout_near`). The whole
+  submodule is 49,493 cells (`make synth UNIT=tce_ingest_detect_near`).
 - `tce_layout_interp` keeps output lanes 0 and 7 of the interpolating feed.
   Every input lane is driven, because a lane's previous and next known
   tones are picked from all lanes of the window, so the window, carried and
@@ -372,6 +385,7 @@ one a run had reached when the figures above were written.
 | `tce_layout_xform` | 15,171 | not started |
 | `tce_layout_ingest` | 38,862 | not started |
 | `tce_layout_detect` | 25,863 | not started |
+| `tce_layout_near` | 28,708 | not started |
 | `tce_layout_refill` | 24,141 | not started |
 | `tce_layout_tapdet` | 30,786 | not started |
 | `tce_layout_interp` | 17,862 | not started |
@@ -385,11 +399,14 @@ What `make pnr` does not cover:
   to 6 of the interpolating feed, and lanes 0 to 6 of the feeder's own
   refill feed and engine input register. Each is a copy of a lane that is
   laid out.
-- The jammed-tone detector's neighbour power sums (four-tone sums, near
-  sums and the near GAMMA products), because a whole near sum needs the
-  samples of all eight lanes and the whole detector is 143,720 cells. They
-  are registered adders and one product per lane, timed for setup by the
-  whole-block synthesis alone.
+- The jammed-tone detector's windows of antennas 1 to 3 and its
+  Ptone * Nkept products of lanes 0 to 6, which are copies of what
+  `tce_layout_near` and `tce_layout_detect` lay out, and the path from the
+  detector's neighbour compare into its rows as one path. `tce_layout_near`
+  times that compare up to its raised outputs against the port delays of
+  `syn/constraint.sdc`, and `tce_layout_detect`, where Pnear is zero, times
+  the rows from the raised bits on. The whole-block synthesis times the
+  whole path for setup without wires.
 - Paths that cross a stage port of `tce_xform` as one path. The engine's
   own logic is timed up to and from the stand-in registers at the stage
   ports, and each stage against the port delays of `syn/constraint.sdc`.
