@@ -328,14 +328,16 @@ The wrappers are these:
   window entries, the four-tone sums on either side, Pnear and Nnear, the
   GAMMA * Pnear and Ptone * Nnear products and the neighbour compare of all
   eight middle tones are whole. The tag's antenna is tied to 0, so the
-  windows of antennas 1 to 3 are never written and synthesis removes them.
-  Nkept is tied to 1, which turns Ptone * Nkept into Ptone, removes the
-  eight multipliers of the mean test and narrows its compare to the width of
-  Ptone. Lane 7 of that product and compare is in `tce_layout_detect`. The
-  raised bits leave the submodule from the compares without a register, so
-  the worst path before placement runs from the GAMMA * Pkept input to a
-  raised output (+335.6 ps, `make synth UNIT=tce_layout_near`). The whole
-  submodule is 49,493 cells (`make synth UNIT=tce_ingest_detect_near`).
+  windows of antennas 1 to 3 are never written and synthesis removes them
+  with the antenna select in front of the four-tone sums, which
+  `tce_layout_detect` keeps for the entries of lane 7. Nkept is tied to 1,
+  which turns Ptone * Nkept into Ptone, removes the eight multipliers of the
+  mean test and narrows its compare to the width of Ptone. Lane 7 of that
+  product and compare is in `tce_layout_detect`. The raised bits leave the
+  submodule from the compares without a register, so the worst path before
+  placement runs from the GAMMA * Pkept input to a raised output (+335.6 ps,
+  `make synth UNIT=tce_layout_near`). The whole submodule is 49,493 cells
+  (`make synth UNIT=tce_ingest_detect_near`).
 - `tce_layout_interp` keeps output lanes 0 and 7 of the interpolating feed.
   Every input lane is driven, because a lane's previous and next known
   tones are picked from all lanes of the window, so the window, carried and
