@@ -401,14 +401,14 @@ What `make pnr` does not cover:
   to 6 of the interpolating feed, and lanes 0 to 6 of the feeder's own
   refill feed and engine input register. Each is a copy of a lane that is
   laid out.
-- The jammed-tone detector's windows of antennas 1 to 3 and its
-  Ptone * Nkept products of lanes 0 to 6, which are copies of what
-  `tce_layout_near` and `tce_layout_detect` lay out, and the path from the
-  detector's neighbour compare into its rows as one path. `tce_layout_near`
-  times that compare up to its raised outputs against the port delays of
-  `syn/constraint.sdc`, and `tce_layout_detect`, where Pnear is zero, times
-  the rows from the raised bits on. The whole-block synthesis times the
-  whole path for setup without wires.
+- Two parts of the jammed-tone detector's neighbour test. The windows of
+  antennas 1 to 3 and the Ptone * Nkept products of lanes 0 to 6 are copies
+  of what `tce_layout_near` and `tce_layout_detect` lay out. The path from
+  the neighbour compare into the detector's rows is timed in two pieces.
+  `tce_layout_near` times the compare up to its raised outputs against the
+  port delays of `syn/constraint.sdc`, and `tce_layout_detect`, where Pnear
+  is zero, times the rows from the raised bits on. The whole-block
+  synthesis times the whole path for setup without wires.
 - Paths that cross a stage port of `tce_xform` as one path. The engine's
   own logic is timed up to and from the stand-in registers at the stage
   ports, and each stage against the port delays of `syn/constraint.sdc`.
