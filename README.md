@@ -265,7 +265,7 @@ the other runs keep the hierarchy.
 
 | Unit | Cells (`make synth UNIT=...`) | Runs of `make pnr UNIT=...`, cells | Left out of the runs |
 | --- | --- | --- | --- |
-| tce_ingest | 222,518, of which `tce_ingest_detect` 94,351 and its `tce_ingest_detect_near` 49,930 | `tce_ingest_ls` 28,273, `tce_layout_ingest` 38,862, `tce_layout_detect` 25,863, `tce_layout_near` 28,708 | antennas 1 to 3 of the beat rotation, gathering, saturation checks and sample powers, lanes 0 to 6 of the detector's scan front end (squares, tone powers and censor products) and of its Ptone * Nkept products, and antennas 1 to 3 of the detector's neighbour windows |
+| tce_ingest | 222,518, of which `tce_ingest_detect` 94,351 and its `tce_ingest_detect_near` 49,930 | `tce_ingest_ls` 28,273, `tce_layout_ingest` 38,889, `tce_layout_detect` 25,834, `tce_layout_near` 28,708 | antennas 1 to 3 of the beat rotation, gathering, saturation checks and sample powers, lanes 0 to 6 of the detector's scan front end (squares, tone powers and censor products) and of its Ptone * Nkept products, and antennas 1 to 3 of the detector's neighbour windows |
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
 | tce_refill | 107,514 | `tce_layout_interp` 17,862, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register, and output lanes 1 to 6 of the interpolating feed's neighbour selection and ramp arithmetic |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_layout_cross` 9,800, `tce_xform_reorder` 13,217 and 8 macros, `tce_layout_xform` 15,171 | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and output lanes 0 to 6 of the cross-lane butterfly |
@@ -385,8 +385,8 @@ one a run had reached when the figures above were written.
 | `tce_csr` | 37,708 | not started |
 | `tce_layout_cross` | 9,800 | not started |
 | `tce_layout_xform` | 15,171 | not started |
-| `tce_layout_ingest` | 38,862 | not started |
-| `tce_layout_detect` | 25,863 | not started |
+| `tce_layout_ingest` | 38,889 | not started |
+| `tce_layout_detect` | 25,834 | not started |
 | `tce_layout_near` | 28,708 | not started |
 | `tce_layout_refill` | 24,141 | not started |
 | `tce_layout_tapdet` | 30,786 | not started |
