@@ -153,7 +153,7 @@ requirements' own figures.
 | Largest count of inverse blocks waiting for their noise result in simulation, limit 9 | at most 9 | 4 (4x4, N = 64), 1 at N = 512 | `make test` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 827,992 cells, 51 macros, worst setup slack +1,135.4 ps before placement, from the PROCESS bank select to the detector's near GAMMA product | `make synth` |
-| Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 221,768 cells, of which the detector 143,720, worst setup slack +314.8 ps before placement | `make synth UNIT=tce_ingest` |
+| Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 222,518 cells, of which the detector 144,281 (94,351 and its neighbour test 49,930), worst setup slack +201.6 ps before placement, from the PROCESS bank select to the near GAMMA product | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the RTL before the detector | `make netlist` (top-level case) |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the RTL before the detector | `make netlist` (reset check) |
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.2% of branches, 71 of 71 cover points | `make coverage` |
@@ -336,7 +336,7 @@ What `make pnr` does not cover:
 - The lanes that the wrappers tie off: lanes 0 to 6 of the engine's
   delay-feedback and twiddle stages, output lanes 0 to 6 of the cross-lane
   butterfly, antennas 1 to 3 of the tone input's beat path, lanes 0 to 6 of
-  the detector's scan, tap lanes 0 to 5 of the tap detector, output lanes 1
+  the detector's scan front end, tap lanes 0 to 5 of the tap detector, output lanes 1
   to 6 of the interpolating feed, and lanes 0 to 6 of the feeder's own
   refill feed and engine input register. Each is a copy of a lane that is
   laid out.
@@ -371,14 +371,17 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 13 of its 23 runs on the current RTL. The
+- Layout (`make pnr`) has routed 13 of its 24 runs on the current RTL. The
   others are listed in the Layout section, and the release needs every one of them
   routed with no negative slack, no DRC violation and no unrouted net.
-- The jammed-tone detector is 143,720 of the 221,768 cells of `tce_ingest`
+- The jammed-tone detector is 144,281 of the 222,518 cells of `tce_ingest`
   (`make synth UNIT=tce_ingest`), most of it the 64 squares and the per-tone
   products of the scan front end, and it raises the block by about a fifth.
-  Its worst setup slack before placement is +314.8 ps, from the PROCESS
-  bank select to the GAMMA * Pkept product. With it the whole block is
+  Its worst setup slack before placement is +201.6 ps, from the PROCESS
+  bank select to the near GAMMA product of its neighbour test. Before the
+  neighbour test became a submodule of its own, with the same logic, the
+  figures were 143,720 cells and +314.8 ps, so the hierarchy boundary costs
+  about 560 cells and 113 ps of synthesis slack. With it the whole block is
   827,992 cells (`make synth`), against 666,918 before it.
 - Paths between units are timed only against each unit's port delays, not
   end to end, because the whole block is never laid out as one.
