@@ -818,8 +818,10 @@ Results
 ~~~~~~~
 
 These figures were measured by ``make accept`` with the defaults above (98
-runs, 208 channels per point) on the RTL with the jammed-tone detector at its
-reset ``GAMMA``.
+runs, 208 channels per point, 18 min 49 s at ``-j 2``) on the RTL with the
+jammed-tone detector at its reset ``GAMMA`` and the sequencer's noise
+credit. The same run on the RTL before the noise credit gave the same
+figures.
 
 .. list-table::
    :header-rows: 1
