@@ -372,8 +372,9 @@ Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
 - Layout (`make pnr`) has routed 13 of its 24 runs on the current RTL. The
-  others are listed in the Layout section, and the release needs every one of them
-  routed with no negative slack, no DRC violation and no unrouted net.
+  others are listed in the Layout section. Release 1.0, which the `VERSION`
+  register and `sw/tce_regs.h` already give, needs every one of them routed
+  with no negative slack, no DRC violation and no unrouted net.
 - The jammed-tone detector is 144,281 of the 222,518 cells of `tce_ingest`
   (`make synth UNIT=tce_ingest`), most of it the 64 squares and the per-tone
   products of the scan front end, and it raises the block by about a fifth.
