@@ -3,7 +3,7 @@
 mode prove
 
 [engines]
-abc pdr
+abc dc2; scorr; pdr
 
 [script]
 read_slang --ignore-assertions --top tce_ingest -G NUM_BANKS=2 tce_pkg.sv tce_ingest_cover.sv tce_ingest_ls.sv tce_ingest_detect.sv tce_ingest.sv

@@ -13,8 +13,6 @@ prep -top tce_refill_check
 flatten
 memory_map
 opt -fast
-techmap
-opt -fast -purge
 
 [files]
 rtl/tce_pkg.sv

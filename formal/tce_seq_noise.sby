@@ -4,7 +4,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions --top tce_mem_banks tce_pkg.sv tce_mem_banks.sv

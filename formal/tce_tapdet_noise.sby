@@ -1,10 +1,11 @@
 # Tapdet contract of the sequencer proof: one noise result per inverse block, in order, gap under 32 cycles (k-induction, unbounded)
 [options]
 mode prove
-depth 36
+depth 22
 
 [engines]
-smtbmc yices
+smtbmc --basecase yices
+smtbmc --induction bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D CHECK_NOISE --top tce_tapdet_formal tce_pkg.sv tce_tapdet_div.sv tce_tapdet_noise.sv tce_tapdet_antenna.sv tce_tapdet.sv tce_tapdet_formal.sv
