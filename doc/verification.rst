@@ -1039,7 +1039,7 @@ tasks (``tce_xform_stages`` and ``tce_xform_reorder``) runs them one after
 another and passes only if every task passes. A proof that ends
 undecided fails like a counterexample. Every proof here is unbounded. The
 ``abc pdr`` proofs hold in every reachable state, and the ``smtbmc`` proofs
-are by k-induction, whose depth (1 to 6, and 36 for the tapdet noise run) is
+are by k-induction, whose depth (1 to 6, and 22 for the tapdet noise run) is
 the length of the induction window and not a limit on the cycles covered.
 One run, ``tce_xform_bmc``, is bounded. It runs the whole engine with its
 real stages for 64 cycles after reset, next to the engine contract proofs,
@@ -1085,7 +1085,10 @@ its last beat, of the first beat that fails a check, or of a start of packet
 that truncates it, or at the cycle in which the idle count reaches
 ``IDLE_LIMIT``. A start of packet whose own first beat fails ends its packet
 at once. The proof runs ``abc pdr`` twice, with two banks
-(``tce_ingest``) and with one (``tce_ingest_one_bank``). Every configuration
+(``tce_ingest``) and with one (``tce_ingest_one_bank``). ABC first rewrites
+the model (``dc2``) and merges the signals that it proves equal in every
+reachable state (``scorr``). Both steps keep the outputs' behaviour, and they
+roughly halve the time of ``pdr``. Every configuration
 field is free, and the active configuration can change at any cycle. The
 sample data and the least-squares port are left out, because no control
 decision reads them. The proof shows the following.
@@ -1298,7 +1301,8 @@ cycles to the packet and are not counted as an answer.
      - Nrx (2 N/8 + 2) + 14 cycles
      - ``tce_ingest_detect``
 
-``tce_seq`` proves by k-induction (depth 3) that a QUEUED bank enters PROCESS
+``tce_seq`` proves by k-induction (depth 3, Bitwuzla, like the other two
+sequencer runs) that a QUEUED bank enters PROCESS
 within 4 cycles when none is processing, that its start and done pulses are
 legal for the bank state machine, that it never goes 32 cycles without an
 open request, that a link gets at most 8 Niter - 2 answers, and that no job
@@ -1395,7 +1399,7 @@ The three runs prove the three contracts of the table above.
   other time, and that the decision carries the link of that block.
 * ``tce_tapdet_antenna`` (``abc pdr``) shows that the antenna result comes
   only for an open step and within 16 cycles of ``i_antenna_start``.
-* ``tce_tapdet_noise`` (k-induction, depth 36) shows that a noise result
+* ``tce_tapdet_noise`` (k-induction, depth 22) shows that a noise result
   comes only while an inverse block is waiting for it, that the count of
   cycles with a block waiting and no result stays below 32, and that the
   results come in block order. For the order, the harness watches one block,
@@ -1409,7 +1413,10 @@ The three runs prove the three contracts of the table above.
   run reads the RTL and the harness together with ``SYNTHESIS`` defined,
   which leaves out the unit's own concurrent assertions. The gap is at most
   21 cycles from the last word when the divider is idle, and 10 cycles
-  between results when requests queue.
+  between results when requests queue. Run at depth 36, the induction
+  closed with a window of 22 cycles, which is the depth the run now uses.
+  Yices checks the base case and Bitwuzla the induction step, because each
+  is the faster solver for its half.
 
 The rate rule is needed because the divider takes 10 cycles a request while
 an inverse block at N = 64 can end every 8 cycles, and the request queue holds
