@@ -1651,7 +1651,9 @@ formal`` uses, because its lemma run alone took six minutes when it was run
 once outside ``make formal``.
 
 Planted faults show that each run can fail. They are deliberate test bugs,
-each applied to a copy of one file outside the repository.
+each applied to a copy of one file outside the repository. The three
+``tce_tapdet_noise`` faults were run again at depth 22 with the present
+solvers. The first two still fail in the base case at step 20.
 
 .. list-table::
    :header-rows: 1
@@ -1674,7 +1676,10 @@ each applied to a copy of one file outside the repository.
    * - divider started only with two requests queued
      - ``tce_tapdet_noise``
      - unproved: the induction step fails on the gap, whose first violation
-       lies past the base-case depth, so ``make formal`` fails
+       lies past the base-case depth, so ``make formal`` fails. With
+       Bitwuzla on the induction step, ``yosys-smtbmc`` names the failed
+       assertion and then stops with an error while it writes the induction
+       trace, so the run ends as ERROR.
    * - engine tag queue read at its write pointer
      - ``tce_xform_bmc``
      - counterexample, a block leaves with another block's tag at cycle 34
@@ -1820,33 +1825,28 @@ formal``, the induction step failed.
 Results
 ~~~~~~~
 
-These times are per proof. ``make formal`` runs ``JOBS`` proofs at a time,
-and in CI the proofs share the two slots with lint and elaboration. All 20
-proofs and the bounded run passed in 3 min 30 s of ``make formal JOBS=2`` on
-a machine shared with other jobs. With the engine and sequencer noise runs
-added, all 27 proofs and the bounded run passed in 9 min 5 s at a load
-average of about 20, and the rows of those runs come from that run. With the
-four refill runs added instead, all 24 proofs and the bounded run passed in
-7 min 29 s (load average about 13). With the refill runs at N = 512 and in
-the ``EXCISION_EN = 0`` build added, all 41 proofs and the bounded run
-passed in 15 min 23 s (load average 5 to 10). With the refill runs at N =
-128 and 256 added as well, all 55 proofs and the bounded run passed in 21
-min 40 s (load average 5 to 10), and the rows of every refill run come
-from that run. With the detector, all 21 proofs of that time and the
-bounded run passed in 5 min 16 s (load average about 15), and the times of
-``tce_seq`` and ``tce_seq_bound`` below come from that run. The older proofs took longer there than below
-(``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s). With the excision run
-at N = 512 added, all 56 proofs and the bounded run passed in 29 min 17 s
-at a load average of 15 to 20, and the row of ``tce_refill_excise_n512``
-comes from that run, where the other excision runs took 136 to 170 s. The
-``abc pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
-before the claim-order assertion was added, and between 117 s and 157 s with
-it.
-With the jammed-tone detector in ingest, ``tce_ingest`` took 181 s,
-``tce_ingest_one_bank`` 133 s and ``tce_ingest_max`` 67 s on a machine with a
-load average of about 20, where ``tce_ingest`` without the detector took
-176 s and ``tce_ingest_max`` 10 s. The multipliers of the detector stay in
-the k-induction model of ``tce_ingest_max``.
+These times are per proof, from one run of ``make formal JOBS=2`` in which
+all 56 proofs and the bounded run passed in 11 min 45 s on a machine shared
+with layout runs (load average 15 to 20). The proof times add up to 1,345 s.
+Before the script changes below, the same set took 29 min 17 s at a similar
+load, with 3,434 s of proof time. In CI the proofs share the two slots with
+lint and elaboration. The ``abc pdr`` times vary with the load more than the
+others. The multipliers of the jammed-tone detector stay in the k-induction
+model of ``tce_ingest_max``, which is why it is slower than the other
+ingest runs of its depth.
+
+Most of the time goes to the 28 refill runs. Each one reads and prepares the
+whole unit for itself, which takes about 10 s, and spends the rest in
+Bitwuzla. The refill and engine chain scripts hand the solver the word-level
+model after flattening and memory mapping. They used to map it to gates as
+well, which gives the same model but doubles the time of the front end and
+slows the solver too. Run alone, ``tce_refill_excise_n512`` took 70 s with
+the gate-level model and 38 s with the word-level one. On the refill runs we
+also tried Yices
+and Boolector, the state encoded as plain bit vectors (``--stbv``) and no
+assumption check before each step (``--nopresat``). Each was slower than the
+scripts as they stand. The sequencer runs moved from Boolector to Bitwuzla,
+which more than halves the time of ``tce_seq`` and ``tce_seq_bound``.
 
 .. list-table::
    :header-rows: 1
@@ -1858,7 +1858,7 @@ the k-induction model of ``tce_ingest_max``.
    * - ``tce_csr_counters``
      - k-induction, depth 4
      - pass
-     - 5 s
+     - 2 s
    * - ``tce_mem_banks``
      - abc pdr
      - pass
@@ -1866,27 +1866,27 @@ the k-induction model of ``tce_ingest_max``.
    * - ``tce_bank_chain``
      - k-induction, depth 2
      - pass
-     - 2 s
+     - 1 s
    * - ``tce_ingest``
-     - abc pdr
+     - abc pdr after ``dc2`` and ``scorr``
      - pass
-     - 181 s
+     - 115 s
    * - ``tce_ingest_one_bank``
-     - abc pdr
+     - abc pdr after ``dc2`` and ``scorr``
      - pass
-     - 133 s
+     - 70 s
    * - ``tce_ingest_max``
      - k-induction, depth 4
      - pass
-     - 67 s
+     - 29 s
    * - ``tce_ingest_detect``
      - k-induction, depth 4
      - pass
-     - 3 s
+     - 2 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass
-     - 5 s
+     - 3 s
    * - ``tce_out_place``
      - k-induction, depth 6
      - pass
@@ -1894,31 +1894,31 @@ the k-induction model of ``tce_ingest_max``.
    * - ``tce_out_walker``
      - k-induction, depth 3
      - pass
-     - 5 s
+     - 4 s
    * - ``tce_out_order``
      - k-induction, depth 3
      - pass
-     - 4 s
+     - 5 s
    * - ``tce_out_stream``
      - k-induction, depth 6
      - pass
-     - 9 s
+     - 7 s
    * - ``tce_out_round``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 16 s
+     - 15 s
    * - ``tce_out_data``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 8 s
+     - 7 s
    * - ``tce_seq``
-     - k-induction, depth 3
+     - k-induction (Bitwuzla), depth 3
      - pass
-     - 35 s
+     - 13 s
    * - ``tce_seq_bound``
-     - k-induction, depth 2
+     - k-induction (Bitwuzla), depth 2
      - pass
-     - 40 s
+     - 12 s
    * - ``tce_refill_exp``
      - k-induction, depth 2
      - pass
@@ -1926,115 +1926,115 @@ the k-induction model of ``tce_ingest_max``.
    * - ``tce_refill_lemmas``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 69 s
+     - 37 s
    * - ``tce_refill_accept``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 59 s
+     - 18 s
    * - ``tce_refill_feed``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 92 s
+     - 49 s
    * - ``tce_refill_excise``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 82 s
+     - 38 s
    * - ``tce_refill_lemmas_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 71 s
+     - 41 s
    * - ``tce_refill_accept_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 58 s
+     - 18 s
    * - ``tce_refill_feed_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 85 s
+     - 43 s
    * - ``tce_refill_excise_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 89 s
+     - 39 s
    * - ``tce_refill_lemmas_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 84 s
+     - 42 s
    * - ``tce_refill_accept_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 60 s
+     - 23 s
    * - ``tce_refill_feed_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 77 s
+     - 36 s
    * - ``tce_refill_excise_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 103 s
+     - 44 s
    * - ``tce_refill_lemmas_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 107 s
+     - 53 s
    * - ``tce_refill_accept_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 63 s
+     - 25 s
    * - ``tce_refill_feed_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 76 s
+     - 35 s
    * - ``tce_refill_excise_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 179 s
+     - 50 s
    * - ``tce_refill_lemmas_no_excise_n64``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 64 s
+     - 30 s
    * - ``tce_refill_accept_no_excise_n64``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 50 s
+     - 20 s
    * - ``tce_refill_feed_no_excise_n64``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 71 s
+     - 39 s
    * - ``tce_refill_lemmas_no_excise_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 70 s
+     - 36 s
    * - ``tce_refill_accept_no_excise_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 51 s
+     - 19 s
    * - ``tce_refill_feed_no_excise_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 70 s
+     - 34 s
    * - ``tce_refill_lemmas_no_excise_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 69 s
+     - 30 s
    * - ``tce_refill_accept_no_excise_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 53 s
+     - 20 s
    * - ``tce_refill_feed_no_excise_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 61 s
+     - 27 s
    * - ``tce_refill_lemmas_no_excise_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 77 s
+     - 35 s
    * - ``tce_refill_accept_no_excise_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 55 s
+     - 23 s
    * - ``tce_refill_feed_no_excise_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 64 s
+     - 29 s
    * - ``tce_xform_exp``
      - k-induction, depth 3
      - pass
@@ -2042,47 +2042,47 @@ the k-induction model of ``tce_ingest_max``.
    * - ``tce_tapdet_decision``
      - abc pdr
      - pass
-     - 3 s
+     - 2 s
    * - ``tce_tapdet_antenna``
      - abc pdr
      - pass
-     - 3 s
+     - 2 s
    * - ``tce_tapdet_noise``
-     - k-induction, depth 36
+     - k-induction (Yices base case, Bitwuzla step), depth 22
      - pass
-     - 68 s alone, 88 s in ``make formal``
+     - 26 s
    * - ``tce_seq_noise``
-     - k-induction, depth 2
+     - k-induction (Bitwuzla), depth 2
      - pass
-     - 16 s
+     - 8 s
    * - ``tce_xform_stages``, nine tasks
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 0 to 13 s a task (span 32)
+     - 0 to 7 s a task (span 32)
    * - ``tce_xform_reorder``, four tasks
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 3 to 5 s a task
+     - 1 to 2 s a task
    * - ``tce_xform_chain_n64``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 40 s
+     - 7 s
    * - ``tce_xform_chain_n128``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 41 s
+     - 7 s
    * - ``tce_xform_chain_n256``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 43 s
+     - 6 s
    * - ``tce_xform_chain_n512``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 49 s
+     - 10 s
    * - ``tce_xform_bmc``
      - bounded, ``abc bmc3``, 64 cycles (not a proof)
      - no counterexample within 64 cycles
-     - 43 s (89 s in the later run)
+     - 37 s
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
