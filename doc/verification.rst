@@ -1634,8 +1634,9 @@ cycles later), but 6 N/8 + 64 leaves ample room there. At N = 256 and below,
 7 N/8 + 20 fits inside 6 N/8 + 64, so the bound keeps that figure there. At
 N = 512 the contract takes 7 N/8 + 32, which leaves 12 cycles of margin. At N = 512 the run also closes with the bound lowered to 7 N/8 +
 20, so no job stream waits longer than the case above, and its induction
-step fails at 7 N/8 + 14. Those two variants were run once outside ``make
-formal``.
+step fails at 7 N/8 + 14. Those two variants were run outside ``make
+formal``, once with the gate-level script and again with the word-level one
+that the run now uses, with the same results.
 
 The acceptance bound has no such term. A new LS job waits for the oldest job
 record only, which has no LS job ahead of it, so it waits for at most three
@@ -1676,10 +1677,10 @@ solvers. The first two still fail in the base case at step 20.
    * - divider started only with two requests queued
      - ``tce_tapdet_noise``
      - unproved: the induction step fails on the gap, whose first violation
-       lies past the base-case depth, so ``make formal`` fails. With
-       Bitwuzla on the induction step, ``yosys-smtbmc`` names the failed
-       assertion and then stops with an error while it writes the induction
-       trace, so the run ends as ERROR.
+       lies past the base-case depth, so ``make formal`` fails. At depth
+       22, ``yosys-smtbmc`` names the failed assertion and then stops with
+       an error while it writes the induction trace, with Bitwuzla or Yices
+       on the step, so the run ends as ERROR rather than UNKNOWN.
    * - engine tag queue read at its write pointer
      - ``tce_xform_bmc``
      - counterexample, a block leaves with another block's tag at cycle 34
