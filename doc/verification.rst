@@ -1088,7 +1088,7 @@ at once. The proof runs ``abc pdr`` twice, with two banks
 (``tce_ingest``) and with one (``tce_ingest_one_bank``). ABC first rewrites
 the model (``dc2``) and merges the signals that it proves equal in every
 reachable state (``scorr``). Both steps keep the outputs' behaviour, and they
-roughly halve the time of ``pdr``. Every configuration
+cut the time of ``pdr`` by a third to a half. Every configuration
 field is free, and the active configuration can change at any cycle. The
 sample data and the least-squares port are left out, because no control
 decision reads them. The proof shows the following.
@@ -1833,8 +1833,7 @@ Before the script changes below, the same set took 29 min 17 s at a similar
 load, with 3,434 s of proof time. In CI the proofs share the two slots with
 lint and elaboration. The ``abc pdr`` times vary with the load more than the
 others. The multipliers of the jammed-tone detector stay in the k-induction
-model of ``tce_ingest_max``, which is why it is slower than the other
-ingest runs of its depth.
+model of ``tce_ingest_max``.
 
 Most of the time goes to the 28 refill runs. Each one reads and prepares the
 whole unit for itself, which takes about 10 s, and spends the rest in
@@ -1843,10 +1842,9 @@ model after flattening and memory mapping. They used to map it to gates as
 well, which gives the same model but doubles the time of the front end and
 slows the solver too. Run alone, ``tce_refill_excise_n512`` took 70 s with
 the gate-level model and 38 s with the word-level one. On the refill runs we
-also tried Yices
-and Boolector, the state encoded as plain bit vectors (``--stbv``) and no
-assumption check before each step (``--nopresat``). Each was slower than the
-scripts as they stand. The sequencer runs moved from Boolector to Bitwuzla,
+also tried Yices and Boolector, the state encoded as plain bit vectors
+(``--stbv``) and no assumption check before each step (``--nopresat``). Each
+was slower than the scripts as they stand. The sequencer runs moved from Boolector to Bitwuzla,
 which more than halves the time of ``tce_seq`` and ``tce_seq_bound``.
 
 .. list-table::
