@@ -1830,10 +1830,11 @@ These times are per proof, from one run of ``make formal JOBS=2`` in which
 all 56 proofs and the bounded run passed in 11 min 45 s on a machine shared
 with layout runs (load average 15 to 20). The proof times add up to 1,345 s.
 Before the script changes below, the same set took 29 min 17 s at a similar
-load, with 3,434 s of proof time. In CI the proofs share the two slots with
-lint and elaboration. The ``abc pdr`` times vary with the load more than the
-others. The multipliers of the jammed-tone detector stay in the k-induction
-model of ``tce_ingest_max``.
+load, with 3,434 s of proof time. A second run of the present scripts took
+10 min 10 s (1,162 s of proof time) at a load average of 11 to 14. In CI the
+proofs share the two slots with lint and elaboration. The ``abc pdr`` times
+vary with the load more than the others. The multipliers of the jammed-tone
+detector stay in the k-induction model of ``tce_ingest_max``.
 
 Most of the time goes to the 28 refill runs. Each one reads and prepares the
 whole unit for itself, which takes about 10 s, and spends the rest in
