@@ -1045,7 +1045,7 @@ tasks (``tce_xform_stages`` and ``tce_xform_reorder``) runs them one after
 another and passes only if every task passes. A proof that ends
 undecided fails like a counterexample. Every proof here is unbounded. The
 ``abc pdr`` proofs hold in every reachable state, and the ``smtbmc`` proofs
-are by k-induction, whose depth (1 to 6, and 36 for the tapdet noise run) is
+are by k-induction, whose depth (1 to 6, and 22 for the tapdet noise run) is
 the length of the induction window and not a limit on the cycles covered.
 One run, ``tce_xform_bmc``, is bounded. It runs the whole engine with its
 real stages for 64 cycles after reset, next to the engine contract proofs,
@@ -1091,7 +1091,10 @@ its last beat, of the first beat that fails a check, or of a start of packet
 that truncates it, or at the cycle in which the idle count reaches
 ``IDLE_LIMIT``. A start of packet whose own first beat fails ends its packet
 at once. The proof runs ``abc pdr`` twice, with two banks
-(``tce_ingest``) and with one (``tce_ingest_one_bank``). Every configuration
+(``tce_ingest``) and with one (``tce_ingest_one_bank``). ABC first rewrites
+the model (``dc2``) and merges the signals that it proves equal in every
+reachable state (``scorr``). Both steps keep the outputs' behaviour, and they
+cut the time of ``pdr`` by a third to a half. Every configuration
 field is free, and the active configuration can change at any cycle. The
 sample data and the least-squares port are left out, because no control
 decision reads them. The proof shows the following.
@@ -1304,7 +1307,8 @@ cycles to the packet and are not counted as an answer.
      - Nrx (2 N/8 + 2) + 14 cycles
      - ``tce_ingest_detect``
 
-``tce_seq`` proves by k-induction (depth 3) that a QUEUED bank enters PROCESS
+``tce_seq`` proves by k-induction (depth 3, Bitwuzla, like the other two
+sequencer runs) that a QUEUED bank enters PROCESS
 within 4 cycles when none is processing, that its start and done pulses are
 legal for the bank state machine, that it never goes 32 cycles without an
 open request, that a link gets at most 8 Niter - 2 answers, and that no job
@@ -1401,7 +1405,7 @@ The three runs prove the three contracts of the table above.
   other time, and that the decision carries the link of that block.
 * ``tce_tapdet_antenna`` (``abc pdr``) shows that the antenna result comes
   only for an open step and within 16 cycles of ``i_antenna_start``.
-* ``tce_tapdet_noise`` (k-induction, depth 36) shows that a noise result
+* ``tce_tapdet_noise`` (k-induction, depth 22) shows that a noise result
   comes only while an inverse block is waiting for it, that the count of
   cycles with a block waiting and no result stays below 32, and that the
   results come in block order. For the order, the harness watches one block,
@@ -1415,7 +1419,10 @@ The three runs prove the three contracts of the table above.
   run reads the RTL and the harness together with ``SYNTHESIS`` defined,
   which leaves out the unit's own concurrent assertions. The gap is at most
   21 cycles from the last word when the divider is idle, and 10 cycles
-  between results when requests queue.
+  between results when requests queue. Run at depth 36, the induction
+  closed with a window of 22 cycles, which is the depth the run now uses.
+  Yices checks the base case and Bitwuzla the induction step, because each
+  is the faster solver for its half.
 
 The rule on waiting blocks is needed because the divider takes 10 cycles a
 request while an inverse block at N = 64 can end every 8 cycles, and the
@@ -1703,8 +1710,9 @@ cycles later), but 6 N/8 + 64 leaves ample room there. At N = 256 and below,
 7 N/8 + 20 fits inside 6 N/8 + 64, so the bound keeps that figure there. At
 N = 512 the contract takes 7 N/8 + 32, which leaves 12 cycles of margin. At N = 512 the run also closes with the bound lowered to 7 N/8 +
 20, so no job stream waits longer than the case above, and its induction
-step fails at 7 N/8 + 14. Those two variants were run once outside ``make
-formal``.
+step fails at 7 N/8 + 14. Those two variants were run outside ``make
+formal``, once with the gate-level script and again with the word-level one
+that the run now uses, with the same results.
 
 The acceptance bound has no such term. A new LS job waits for the oldest job
 record only, which has no LS job ahead of it, so it waits for at most three
@@ -1720,7 +1728,9 @@ formal`` uses, because its lemma run alone took six minutes when it was run
 once outside ``make formal``.
 
 Planted faults show that each run can fail. They are deliberate test bugs,
-each applied to a copy of one file outside the repository.
+each applied to a copy of one file outside the repository. The three
+``tce_tapdet_noise`` faults were run again at depth 22 with the present
+solvers. The first two still fail in the base case at step 20.
 
 .. list-table::
    :header-rows: 1
@@ -1743,7 +1753,10 @@ each applied to a copy of one file outside the repository.
    * - divider started only with two requests queued
      - ``tce_tapdet_noise``
      - unproved: the induction step fails on the gap, whose first violation
-       lies past the base-case depth, so ``make formal`` fails
+       lies past the base-case depth, so ``make formal`` fails. At depth
+       22, ``yosys-smtbmc`` names the failed assertion and then stops with
+       an error while it writes the induction trace, with Bitwuzla or Yices
+       on the step, so the run ends as ERROR rather than UNKNOWN.
    * - engine tag queue read at its write pointer
      - ``tce_xform_bmc``
      - counterexample, a block leaves with another block's tag at cycle 34
@@ -1933,7 +1946,7 @@ run.
    * - ``tce_csr_counters``
      - k-induction, depth 4
      - pass
-     - 5 s
+     - 2 s
    * - ``tce_mem_banks``
      - abc pdr
      - pass
@@ -1941,27 +1954,27 @@ run.
    * - ``tce_bank_chain``
      - k-induction, depth 2
      - pass
-     - 2 s
+     - 1 s
    * - ``tce_ingest``
-     - abc pdr
+     - abc pdr after ``dc2`` and ``scorr``
      - pass
-     - 181 s
+     - 115 s
    * - ``tce_ingest_one_bank``
-     - abc pdr
+     - abc pdr after ``dc2`` and ``scorr``
      - pass
-     - 133 s
+     - 70 s
    * - ``tce_ingest_max``
      - k-induction, depth 4
      - pass
-     - 67 s
+     - 29 s
    * - ``tce_ingest_detect``
      - k-induction, depth 4
      - pass
-     - 3 s
+     - 2 s
    * - ``tce_out_lemmas``
      - k-induction, depth 6
      - pass
-     - 5 s
+     - 3 s
    * - ``tce_out_place``
      - k-induction, depth 6
      - pass
@@ -1969,31 +1982,31 @@ run.
    * - ``tce_out_walker``
      - k-induction, depth 3
      - pass
-     - 5 s
+     - 4 s
    * - ``tce_out_order``
      - k-induction, depth 3
      - pass
-     - 4 s
+     - 5 s
    * - ``tce_out_stream``
      - k-induction, depth 6
      - pass
-     - 9 s
+     - 7 s
    * - ``tce_out_round``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 16 s
+     - 15 s
    * - ``tce_out_data``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 8 s
+     - 7 s
    * - ``tce_seq``
-     - k-induction, depth 3
+     - k-induction (Bitwuzla), depth 3
      - pass
-     - 35 s
+     - 13 s
    * - ``tce_seq_bound``
-     - k-induction, depth 2
+     - k-induction (Bitwuzla), depth 2
      - pass
-     - 40 s
+     - 12 s
    * - ``tce_refill_exp``
      - k-induction, depth 2
      - pass
@@ -2001,115 +2014,115 @@ run.
    * - ``tce_refill_lemmas``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 69 s
+     - 37 s
    * - ``tce_refill_accept``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 59 s
+     - 18 s
    * - ``tce_refill_feed``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 92 s
+     - 49 s
    * - ``tce_refill_excise``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 82 s
+     - 38 s
    * - ``tce_refill_lemmas_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 71 s
+     - 41 s
    * - ``tce_refill_accept_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 58 s
+     - 18 s
    * - ``tce_refill_feed_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 85 s
+     - 43 s
    * - ``tce_refill_excise_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 89 s
+     - 39 s
    * - ``tce_refill_lemmas_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 84 s
+     - 42 s
    * - ``tce_refill_accept_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 60 s
+     - 23 s
    * - ``tce_refill_feed_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 77 s
+     - 36 s
    * - ``tce_refill_excise_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 103 s
+     - 44 s
    * - ``tce_refill_lemmas_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 107 s
+     - 53 s
    * - ``tce_refill_accept_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 63 s
+     - 25 s
    * - ``tce_refill_feed_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 76 s
+     - 35 s
    * - ``tce_refill_excise_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 179 s
+     - 50 s
    * - ``tce_refill_lemmas_no_excise_n64``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 64 s
+     - 30 s
    * - ``tce_refill_accept_no_excise_n64``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 50 s
+     - 20 s
    * - ``tce_refill_feed_no_excise_n64``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 71 s
+     - 39 s
    * - ``tce_refill_lemmas_no_excise_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 70 s
+     - 36 s
    * - ``tce_refill_accept_no_excise_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 51 s
+     - 19 s
    * - ``tce_refill_feed_no_excise_n128``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 70 s
+     - 34 s
    * - ``tce_refill_lemmas_no_excise_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 69 s
+     - 30 s
    * - ``tce_refill_accept_no_excise_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 53 s
+     - 20 s
    * - ``tce_refill_feed_no_excise_n256``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 61 s
+     - 27 s
    * - ``tce_refill_lemmas_no_excise_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 77 s
+     - 35 s
    * - ``tce_refill_accept_no_excise_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 55 s
+     - 23 s
    * - ``tce_refill_feed_no_excise_n512``
      - k-induction (Bitwuzla), depth 1
      - pass
-     - 64 s
+     - 29 s
    * - ``tce_xform_exp``
      - k-induction, depth 3
      - pass
@@ -2117,19 +2130,19 @@ run.
    * - ``tce_tapdet_decision``
      - abc pdr
      - pass
-     - 3 s
+     - 2 s
    * - ``tce_tapdet_antenna``
      - abc pdr
      - pass
-     - 3 s
+     - 2 s
    * - ``tce_tapdet_noise``
-     - k-induction, depth 36
+     - k-induction (Yices base case, Bitwuzla step), depth 22
      - pass
-     - 68 s alone, 88 s in ``make formal``
+     - 26 s
    * - ``tce_seq_noise``
-     - k-induction, depth 2
+     - k-induction (Bitwuzla), depth 2
      - pass
-     - 16 s
+     - 8 s
    * - ``tce_seq_credit``, three tasks
      - k-induction, depth 2
      - pass
@@ -2137,31 +2150,31 @@ run.
    * - ``tce_xform_stages``, nine tasks
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 0 to 13 s a task (span 32)
+     - 0 to 7 s a task (span 32)
    * - ``tce_xform_reorder``, four tasks
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 3 to 5 s a task
+     - 1 to 2 s a task
    * - ``tce_xform_chain_n64``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 40 s
+     - 7 s
    * - ``tce_xform_chain_n128``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 41 s
+     - 7 s
    * - ``tce_xform_chain_n256``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 43 s
+     - 6 s
    * - ``tce_xform_chain_n512``
      - k-induction (Bitwuzla), depth 2
      - pass
-     - 49 s
+     - 10 s
    * - ``tce_xform_bmc``
      - bounded, ``abc bmc3``, 64 cycles (not a proof)
      - no counterexample within 64 cycles
-     - 43 s (89 s in the later run)
+     - 37 s
 
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
