@@ -456,6 +456,10 @@ feature or check not yet built.
   a one-off trace comparison found the engine output unchanged in every run
   where it held a job. No case has a held job that leaves the engine input
   idle, and no test measures what such a pattern would cost in latency.
+- With one planted fault of the tapdet noise queue, `yosys-smtbmc` names
+  the failed assertion of `tce_tapdet_noise` and then crashes while writing
+  the induction trace, with Yices and with Bitwuzla. The run ends as an
+  error, so `make formal` still fails, but it leaves no trace to debug from.
 - The block exponent proofs cover the units that form each exponent (e_LS,
   e_F and e_X in refill, the engine's output exponent, A(r) in ingest). The
   exponents that the sequencer and refill only carry between units are
