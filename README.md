@@ -146,7 +146,7 @@ requirements' own figures.
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision and detector at reset | at most 1 dB worse | met at all 56 points, worst +0.77 dB (N = 64, 8 taps, 5 dB, four tones); every interferer tone flagged and no other tone | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
-| Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), refill contracts at every N in the default and `EXCISION_EN = 0` builds (job acceptance on both channels, feed gap and block order, excision gap and order), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 56 proofs and the bounded run pass in 11 min 45 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
+| Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), the sequencer's noise credit (every size and build), refill contracts at every N in the default and `EXCISION_EN = 0` builds (job acceptance on both channels, feed gap and block order, excision gap and order), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 57 proofs and the bounded run pass in 11 min 18 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order with their tags, latency 2 N/8 + 32), every N, each stage and the reorder buffer against its model and the engine with the models | proved, unbounded | first word exactly 33, 53, 86 and 151 cycles after the first input word at N = 64, 128, 256 and 512 | `make formal` (`tce_xform_stages`, `tce_xform_reorder`, `tce_xform_chain_n64` to `tce_xform_chain_n512`) |
 | Whole engine with its real stages, N = 64 | bounded, 64 cycles from reset, not a proof | no counterexample | `make formal` (`tce_xform_bmc`) |
 | Tapdet noise queue: at most 9 inverse blocks wait for their noise result, held by the sequencer's noise credit, every size and build | proved, unbounded | pass, 3 to 4 s in each of the three builds | `make formal` (`tce_seq_credit`) |
