@@ -209,7 +209,7 @@ the other runs keep the hierarchy.
 | tce_refill | 107,514 | `tce_layout_interp` 17,862, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register, and output lanes 1 to 6 of the interpolating feed's neighbour selection and ramp arithmetic |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_layout_cross` 9,800, `tce_xform_reorder` 13,217 and 8 macros, `tce_layout_xform` 15,171 | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and output lanes 0 to 6 of the cross-lane butterfly |
 | tce_tapdet | 59,692 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 30,786 | tap lanes 0 to 5 (their squares, pair sums and three-tap energies) |
-| tce_seq | 26,195 | `tce_seq` | nothing |
+| tce_seq | 26,253 | `tce_seq` | nothing |
 | tce_out | 19,406 | `tce_out` | nothing |
 | tce_csr | 37,708 | `tce_csr` | nothing |
 
@@ -320,7 +320,7 @@ one a run had reached when the figures above were written.
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_seq` | 26,195 | stopped in placement when the detector changed the RTL, not started again |
+| `tce_seq` | 26,253 | started again with the noise credit and stopped in placement, to leave memory for the netlist checks |
 | `tce_mem` | 25,782 | stopped in placement to free memory for the other runs |
 | `tce_ingest_ls` | 28,273 | not started |
 | `tce_csr` | 37,708 | not started |
