@@ -482,6 +482,12 @@ feature or check not yet built.
   38 edges, so the case passes only because the block takes longer than
   that to process E. `release_claim_header_only` runs the same release
   with the writes before E.
+- `reset_cut_same_header` fails as a known issue, although the block sends
+  the right beats. A reset cuts a packet that the stopped sink holds, and
+  the next packet has the same header beat 0, because SEQ is back at zero
+  and the format is the same. The scoreboard skips a packet lost to a reset
+  only when its header beat 0 differs from the beat received, so it compares
+  the second packet with the lost one and the run ends at its watchdog.
 - A start of packet held valid through a reset (`reset_held_start`) always
   starts a packet at the reset configuration, whose tone map is empty, so
   the output shows the held beat's samples only through the header's
