@@ -297,6 +297,7 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_out` | 19,406 | 2,701 | 33.9% | 1050.4 / 0.0 | 38.6 / 0.0 | 0 | 0 | 7.2 GB | 135 min |
 | `tce_layout_cross` | 9,800 | 1,426 | 31.7% | 1343.1 / 0.0 | 27.5 / 0.0 | 0 | 0 | 4.0 GB | 52 min |
 | `tce_layout_xform` | 15,171 | 4,197 | 33.9% | 1626.9 / 0.0 | 22.9 / 0.0 | 0 | 0 | 8.7 GB | 109 min |
+| `tce_layout_interp` | 17,862 | 2,677 | 31.9% | 1507.9 / 0.0 | 29.4 / 0.0 | 0 | 0 | 6.7 GB | 44 min |
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1394.1 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.6 GB | 76 min |
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
@@ -308,6 +309,10 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_refill_forward` | 1,938 | 488 | 37.0% | 1692.3 / 0.0 | 29.2 / 0.0 | 0 | 0 | 1.7 GB | 51 min |
 | `tce_refill_jobs` | 1,059 | 193 | 35.6% | 1696.6 / 0.0 | 50.8 / 0.0 | 0 | 0 | 1.3 GB | 32 min |
 | `tce_refill_reader` | 546 | 90 | 35.0% | 1883.6 / 0.0 | 44.2 / 0.0 | 0 | 0 | 1.2 GB | 6 min |
+
+The detailed routing of `tce_layout_interp` was stopped once, by hand, an
+hour into its first attempt, and the run was taken up again from its global
+routing. Its wall time counts the second attempt only.
 
 The hold repair margin of `syn/config.mk` (20 ps) was added before the
 `tce_layout_sdf` and `tce_out` rows and after the others were routed. The
@@ -329,7 +334,6 @@ one a run had reached when the figures above were written.
 | `tce_layout_near` | 28,708 | not started |
 | `tce_layout_refill` | 24,141 | not started |
 | `tce_layout_tapdet` | 30,786 | not started |
-| `tce_layout_interp` | 17,862 | not started |
 
 What `make pnr` does not cover:
 
@@ -371,7 +375,7 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 14 of its 24 runs on the current RTL. The
+- Layout (`make pnr`) has routed 15 of its 24 runs on the current RTL. The
   others are listed in the Layout section. Release 1.0, which the `VERSION`
   register and `sw/tce_regs.h` already give, needs every one of them routed
   with no negative slack, no DRC violation and no unrouted net.
