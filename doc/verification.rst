@@ -60,6 +60,16 @@ it one cycle below the limit or on it. A reset with packets still inside the
 block marks them optional. It needs a stopped sink, or ``cuts_output`` with
 the sink running.
 
+The ``PKT`` line of an optional packet gives the reset that made it optional,
+counting the resets of the script from 1 (``PKT OPTIONAL 2`` for the second).
+The script player tells the scoreboard as it starts each reset. At the first
+edge of that reset the scoreboard drops from its queue every optional packet
+of the reset that has not left whole, and a packet cut part way is discarded
+too. An optional packet that left whole before the reset is compared like any
+other. A required packet is never dropped, so one still missing at the reset
+is a failure, and so is a received packet that differs from the next one in
+the queue.
+
 The model lets a finished packet leave at the next ``WAITOUT``, so the
 generator also keeps track of when the packet could really have left. Its
 TLAST handshake needs one edge with the sink ready for each of its output
@@ -612,15 +622,13 @@ the mixed sizes, default build, ``BETA`` and ``GAMMA`` at reset, 8 taps at
 6.4 dB). These packets carry no interferer, so the worst cases of
 ``latency_worst_n64`` remain the figure of record.
 
-A reset that cuts a packet before it leaves marks that packet optional, and
-the scoreboard skips it only when its header beat 0 differs from the first
-beat received. In the first draft of the reset cases, the packet after the
-reset had the same format and, with ``SEQ`` back at zero, the same header
-beat 0. The scoreboard compared it with the lost packet and failed, although
-every packet the block sent matched a required packet beat for beat (read
-from a ``+dump`` of the run). ``reset_cut_same_header`` keeps the shortest
-such case, one 1x1 packet at N = 64, as a known issue. The reset cases in the
-table put three single-beat claims after each reset, which move ``SEQ`` on.
+Because a reset brings ``SEQ`` back to zero, the packet after a reset can
+have the same header beat 0 as an optional packet that the reset cut.
+``reset_cut_same_header`` sends such a pair, one 1x1 packet at N = 64 each,
+and checks that the second is matched as the required packet it is. This is
+why the scoreboard drops lost packets at the reset rather than by looking at
+the first beat that arrives after it. The reset cases in the table put three
+single-beat claims after each reset, which move ``SEQ`` on.
 
 Jammed-tone detector
 ~~~~~~~~~~~~~~~~~~~~

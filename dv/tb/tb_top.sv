@@ -249,6 +249,7 @@ module tb_top;
     hold_first_edge = longint'(cb.cycle) + 1;
     hold_release_edge = -1;
     u_dut.u_tb_sva.hold_through_reset = 1'b1;
+    u_scoreboard.script_reset();
     rst_n <= 1'b0;
     fork
       begin
@@ -651,6 +652,7 @@ module tb_top;
       check(1'b0, $sformatf("cannot parse '%s'", line));
       return;
     end
+    u_scoreboard.script_reset();
     fork
       u_apb.write(addr, data, strb, error);
       begin
@@ -730,7 +732,10 @@ module tb_top;
         "RESET": begin
           if (field_count(line) != 2 || $sscanf(line, "%*s %d", count) != 1 || count < 1)
             check(1'b0, $sformatf("line %0d: cannot parse '%s'", line_number, line));
-          else do_reset(count);
+          else begin
+            u_scoreboard.script_reset();
+            do_reset(count);
+          end
         end
         "BEAT": begin
           if (field_count(

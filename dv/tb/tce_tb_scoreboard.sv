@@ -39,6 +39,7 @@ module tce_tb_scoreboard
 
   // Expected packets, beats stored flat
   bit                          packet_required      [$];
+  int                          packet_reset         [$];
   int                          packet_first         [$];
   int                          packet_length        [$];
   logic        [    MARKS-1:0] packet_marks         [$];
@@ -55,6 +56,8 @@ module tce_tb_scoreboard
   bit                          packet_clean = 1'b0;
   logic        [    MARKS-1:0] matched_marks = '0;
   bit                          pending = 1'b0;
+  int unsigned                 resets_due = 0;
+  int unsigned                 resets_seen = 0;
   int unsigned                 packets_received = 0;
   int unsigned                 beats_received = 0;
   logic        [         63:0] header_cycles        [$];
@@ -65,10 +68,11 @@ module tce_tb_scoreboard
   int                          dump_fd = 0;
 
   // Marks named after the kind on a PKT line
-  function automatic bit parse_marks(input string line, output logic [MARKS-1:0] marks);
+  function automatic bit parse_marks(input string line, input int first,
+                                     output logic [MARKS-1:0] marks);
     string name;
     marks = '0;
-    for (int index = 2; index < field_count(line); index++) begin
+    for (int index = first; index < field_count(line); index++) begin
       name = field(line, index);
       case (name)
         "detected": marks[MARK_DETECTED] = 1'b1;
@@ -89,6 +93,9 @@ module tce_tb_scoreboard
     string line;
     string word;
     string kind;
+    string reset_text;
+    int reset;
+    int first_mark;
     logic [MARKS-1:0] marks;
     string tuser_text;
     string tlast_text;
@@ -115,15 +122,29 @@ module tce_tb_scoreboard
 
       if (word == "PKT") begin
         fields = $sscanf(line, "%*s %s", kind);
+        reset = 0;
+        first_mark = 2;
+        if (kind == "OPTIONAL") begin
+          reset_text = field(line, 2);
+          if ($sscanf(
+                  reset_text, "%d", reset
+              ) == 1 && reset > 0 && $sformatf(
+                  "%0d", reset
+              ) == reset_text)
+            first_mark = 3;
+          else reset = 0;
+        end
         if (open || fields != 1 || !parse_marks(
-                line, marks
-            ) || (kind != "REQUIRED" && kind != "OPTIONAL")) begin
+                line, first_mark, marks
+            ) || (kind != "REQUIRED" && kind != "OPTIONAL") ||
+                (kind == "OPTIONAL" && reset == 0)) begin
           $display("FAIL %s:%0d: cannot parse '%s'", path, line_number, line);
           $fclose(fd);
           return;
         end
         open = 1'b1;
         packet_required.push_back(kind == "REQUIRED");
+        packet_reset.push_back(reset);
         packet_first.push_back(beat_tuser.size());
         packet_length.push_back(0);
         packet_marks.push_back(marks);
@@ -188,12 +209,6 @@ module tce_tb_scoreboard
       $display("FAIL ... further output mismatches not shown");
   endfunction
 
-  function automatic bit first_beat_matches(input int packet, input logic [M_TUSER_W-1:0] tuser,
-                                            input logic tlast, input logic [M_TDATA_W-1:0] tdata);
-    int index = packet_first[packet];
-    return beat_tuser[index] == tuser && beat_tlast[index] == tlast && beat_tdata[index] == tdata;
-  endfunction
-
   function automatic bit all_required_received();
     if (next_packet <= last_required) return 1'b0;
     return !(in_packet && current_packet == last_required);
@@ -211,21 +226,14 @@ module tce_tb_scoreboard
                                     input logic [M_TDATA_W-1:0] tdata, input logic [63:0] cycle);
     int index;
 
-    // Start of a packet, skipping optional packets that were lost
+    // Start of a packet
     if (!in_packet) begin
-      int packet = next_packet;
-      while (packet < packet_required.size() && !packet_required[packet] && !first_beat_matches(
-          packet, tuser, tlast, tdata
-      )) begin
-        $display("NOTE optional packet %0d not received", packet);
-        packet++;
-      end
       in_packet = 1'b1;
       beat_index = 0;
       packet_clean = 1'b1;
-      if (packet < packet_required.size()) begin
-        current_packet = packet;
-        next_packet = packet + 1;
+      if (next_packet < packet_required.size()) begin
+        current_packet = next_packet;
+        next_packet++;
       end else begin
         current_packet = -1;
       end
@@ -307,12 +315,39 @@ module tce_tb_scoreboard
     in_packet = 1'b0;
   endfunction
 
+  // Called by the script player as it starts each reset of the script
+  function automatic void script_reset();
+    resets_due++;
+  endfunction
+
+  // A packet that the model marked optional at a reset and that had not left
+  // whole by the first reset edge is lost, so it leaves the expected queue
+  // here. Required packets are never dropped, and a required packet still
+  // missing ahead of the reset's own optional packets fails.
+  function automatic void drop_lost(input int reset);
+    while (next_packet < packet_required.size() && !packet_required[next_packet] &&
+           packet_reset[next_packet] == reset) begin
+      $display("NOTE optional packet %0d lost to reset %0d", next_packet, reset);
+      next_packet++;
+    end
+    for (int p = next_packet; p < packet_required.size(); p++)
+    if (!packet_required[p] && packet_reset[p] == reset) begin
+      fail($sformatf("required packet %0d not received before reset %0d", next_packet, reset));
+      break;
+    end
+  endfunction
+
   // Monitor
   always @(cb) begin
     matched_marks = '0;
     if (!cb.i_rst_n) begin
       if (in_packet) cut_packet();
       pending = 1'b0;
+      while (resets_due > 0) begin
+        resets_due--;
+        resets_seen++;
+        drop_lost(resets_seen);
+      end
     end else begin
       if (cb.i_tvalid && !pending && cb.i_tuser[0] && cb.i_tuser[3:1] == 3'd0)
         header_cycles.push_back(cb.i_cycle);

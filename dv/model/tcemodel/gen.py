@@ -61,6 +61,7 @@ class Generator:
         self.lines = []
         self.expected = []
         self.pending = []
+        self.resets = 0
         self.received = 0
         self.sink = 100
         self.output_cut = False
@@ -646,8 +647,10 @@ class Generator:
 
     def op_reset(self, step):
         self.check_reset(step)
+        self.resets += 1
         for entry in self.pending:
             entry["required"] = False
+            entry["reset"] = self.resets
         self.pending = []
         if self.held_reset is not None:
             raise CaseError("a reset before the beat held through the reset before it")
@@ -1267,8 +1270,8 @@ def detector_marks(packet, excision_en):
 def render_expected(entries):
     out = []
     for entry in entries:
-        out.append(" ".join(["PKT", "REQUIRED" if entry["required"] else "OPTIONAL"]
-                            + entry.get("marks", [])))
+        kind = ["REQUIRED"] if entry["required"] else ["OPTIONAL", str(entry["reset"])]
+        out.append(" ".join(["PKT"] + kind + entry.get("marks", [])))
         for tuser, tlast, tdata in entry["beats"]:
             out.append("%04x %d %032x" % (tuser, tlast, tdata))
         out.append("ENDPKT")
