@@ -486,12 +486,11 @@ feature or check not yet built.
   38 edges, so the case passes only because the block takes longer than
   that to process E. `release_claim_header_only` runs the same release
   with the writes before E.
-- `reset_cut_same_header` fails as a known issue, although the block sends
-  the right beats. A reset cuts a packet that the stopped sink holds, and
-  the next packet has the same header beat 0, because SEQ is back at zero
-  and the format is the same. The scoreboard skips a packet lost to a reset
-  only when its header beat 0 differs from the beat received, so it compares
-  the second packet with the lost one and the run ends at its watchdog.
+- The scoreboard drops a packet marked optional by a reset when it had not
+  left whole by that reset's first edge, and matches it as usual when it
+  had. No case reaches the second branch, because the generator refuses a
+  reset while the oldest packet may have left, and no case triggers the
+  failure for a required packet still missing at a reset.
 - A start of packet held valid through a reset (`reset_held_start`) always
   starts a packet at the reset configuration, whose tone map is empty, so
   the output shows the held beat's samples only through the header's
