@@ -2434,9 +2434,10 @@ figure.
 hours. It runs by hand before a release, on a machine with at least
 12 GB available. Both checks run the default build only, because the reduced
 builds are not synthesized, and both run with zero delays, so they check
-function and not timing. These are the steps as measured on the netlist of
-one ``make synth`` run of the RTL, with ``JOBS=2``, on a machine shared with
-layout runs:
+function and not timing. The table gives the steps as measured with
+``JOBS=2`` on a machine shared with layout runs. The top-level case ran on
+the netlist of the RTL with the detector but before the noise credit, and
+the reset check on the netlist before the detector.
 
 .. list-table::
    :header-rows: 1
@@ -2445,8 +2446,9 @@ layout runs:
      - Wall time
      - Peak memory
      - Command
-   * - Whole-block synthesis, 827,992 cells
-     - 1 h 50 min
+   * - Whole-block synthesis, 826,770 cells, of the RTL with the noise
+       credit and the detector's neighbour test as a submodule
+     - 1 h 18 min
      - 4.7 GB
      - ``make synth``
    * - Split into 105 module files

@@ -90,34 +90,32 @@ Other targets:
 ### CI time
 
 CI aims at half an hour and must end well within 120 minutes on two cores.
-The last full run of `.ci/run`, with an empty HOME and build folder, 56
-formal runs, 30 mutant rows and 206 test runs (206 passed, 0 failed), took
-29 min 10 s at `JOBS=2` on an 8-core machine that was running two layout
-runs and the whole-block netlist checks at the same time. An earlier run with
-21 formal runs and 154 test runs took 16 min 46 s under a lighter load. The
-step times below come from a still earlier run under a load average of
-about 15, with 11 proofs and 85 test runs.
+The last full run of `.ci/run`, with an empty HOME and build folder, 58
+formal runs (57 proofs and the bounded engine run), 30 mutant rows and 223
+test runs (223 passed, 0 failed), took 14 min 43 s at `JOBS=2` on an 8-core
+machine that was running two layout runs at the same time:
 
 | Step | Wall time | Make target |
 | --- | --- | --- |
-| Formal proofs, lint and elaboration, two at a time (before the tapdet, engine, sequencer noise and refill contract runs were added) | 2 min 49 s | `make ci` (first step) |
-| Catching tests of the mutant table on the unchanged tree | 1 min 43 s | `make mutants` |
-| 30 mutant rows, two at a time, with the eqy proof of M23 | 6 min 45 s | `make mutants` |
-| Every test, built with coverage | 4 min 5 s | `make test` |
+| ccache installed from the distribution | 5 s | `.ci/run` |
+| Formal proofs, lint and elaboration, two at a time | 7 min 47 s | `make ci` (first step) |
+| Catching tests of the mutant table on the unchanged tree | 48 s | `make mutants` |
+| 30 mutant rows, two at a time, with the eqy proof of M23 | 3 min 14 s | `make mutants` |
+| Every test, built with coverage | 2 min 47 s | `make test` |
 | Coverage figures of that run | 3 s | `make coverage-report` |
-| Whole run | 15 min 26 s (29 min 10 s in the last run) | `.ci/run` |
+| Whole run | 14 min 43 s | `.ci/run` |
 
-Nearly all of it is spent in Verilator builds, because the longest test run
-takes about 6 s. The testbenches are compiled at `-O1`, which is much faster
-than Verilator's default `-Os` on this model, and the longest case runs no
-slower. A mutant's copy is built with Verilator's output cut into pieces of
-about 5,000 statements, each compiled on its own (`--output-groups 0
---output-split 5000`), so ccache compiles again only the two or three pieces
-that the changed line reaches. Most rows then build in 8 to 25 s. A fault in
-a function or constant that Verilator spreads through the whole model (M01,
-M16, M29) still takes a full build of 90 to 100 s, and the eqy proof of M23
-takes about 75 s. The rows run two at a time with one job each, since
-verilation and linking use one core.
+Outside the proofs nearly all of it is spent in Verilator builds, because
+the longest test run takes about 6 s. The testbenches are compiled at `-O1`,
+which is much faster than Verilator's default `-Os` on this model, and the
+longest case runs no slower. A mutant's copy is built with Verilator's
+output cut into pieces of about 5,000 statements, each compiled on its own
+(`--output-groups 0 --output-split 5000`), so ccache compiles again only the
+two or three pieces that the changed line reaches. In the run above the
+rows built in 3 to 48 s (9 s in the middle), the longest being M16 and M29,
+whose faults reach most of the model, and the eqy proof of M23 took 33 s.
+The rows run two at a time with one job each, since verilation and linking
+use one core.
 
 ### Netlist checks
 
@@ -152,7 +150,7 @@ requirements' own figures.
 | Tapdet noise queue: at most 9 inverse blocks wait for their noise result, held by the sequencer's noise credit, every size and build | proved, unbounded | pass, 3 to 4 s in each of the three builds | `make formal` (`tce_seq_credit`) |
 | Largest count of inverse blocks waiting for their noise result in simulation, limit 9 | at most 9 | 4 (4x4, N = 64), 1 at N = 512 | `make test` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
-| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 827,992 cells, 51 macros, worst setup slack +1,135.4 ps before placement, from the PROCESS bank select to the detector's near GAMMA product | `make synth` |
+| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 826,770 cells, 51 macros, worst setup slack +1,046.7 ps before placement, from the PROCESS bank select to the near GAMMA product of the detector's neighbour test | `make synth` |
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 222,518 cells, of which the detector 144,281 (94,351 and its neighbour test 49,930), worst setup slack +201.6 ps before placement, from the PROCESS bank select to the near GAMMA product | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the RTL before the detector | `make netlist` (top-level case) |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the RTL before the detector | `make netlist` (reset check) |
@@ -180,7 +178,7 @@ estimate before placement, with no wires and no clock tree.
 
 ## Layout
 
-The whole block synthesizes to 827,992 cells (`make synth`), far more than
+The whole block synthesizes to 826,770 cells (`make synth`), far more than
 one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
 most of a run's memory, from 1.2 GB for 546 cells to 10.4 GB for 33,075
 in the runs below (0.3 to 0.6 GB per 1,000 cells in those of 13,000 cells
@@ -387,7 +385,7 @@ feature or check not yet built.
   neighbour test became a submodule of its own, with the same logic, the
   figures were 143,720 cells and +314.8 ps, so the hierarchy boundary costs
   about 560 cells and 113 ps of synthesis slack. With it the whole block is
-  827,992 cells (`make synth`), against 666,918 before it.
+  826,770 cells (`make synth`), against 666,918 before it.
 - Paths between units are timed only against each unit's port delays, not
   end to end, because the whole block is never laid out as one.
 - An interferer at the edge of the used band costs more than 1 dB even
