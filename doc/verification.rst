@@ -2437,7 +2437,7 @@ builds are not synthesized, and both run with zero delays, so they check
 function and not timing. The table gives the steps as measured with
 ``JOBS=2`` on a machine shared with layout runs. The top-level case ran on
 the netlist of the RTL with the detector but before the noise credit, and
-the reset check on the netlist before the detector.
+the reset check on the netlist of the synthesis in the first row.
 
 .. list-table::
    :header-rows: 1
@@ -2475,12 +2475,11 @@ the reset check on the netlist before the detector.
      - 15 s
      - 0.08 GB
      - same
-   * - Icarus build of the netlist and harness, on the netlist before the
-       detector (666,918 cells)
-     - 100 s
-     - 7.0 GB
+   * - Icarus build of the netlist and harness
+     - 71 s
+     - 8.66 GB
      - ``make netlist`` (reset check)
-   * - Icarus reset run, 407 checked cycles, on the same netlist
-     - 150 s
-     - 2.5 GB
+   * - Icarus reset run, 407 checked cycles, 2,444 checks passed
+     - 93 s
+     - 3.13 GB
      - same
