@@ -297,6 +297,7 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_layout_xform` | 15,171 | 4,197 | 33.9% | 1626.9 / 0.0 | 22.9 / 0.0 | 0 | 0 | 8.7 GB | 109 min |
 | `tce_layout_interp` | 17,862 | 2,677 | 31.9% | 1507.9 / 0.0 | 29.4 / 0.0 | 0 | 0 | 6.7 GB | 44 min |
 | `tce_layout_refill` | 24,141 | 3,602 | 32.2% | 947.8 / 0.0 | 27.1 / 0.0 | 0 | 0 | 8.4 GB | 40 min |
+| `tce_layout_detect` | 25,834 | 3,461 | 31.0% | 972.2 / 0.0 | 22.4 / 0.0 | 0 | 0 | 8.8 GB | 38 min |
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1394.1 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.6 GB | 76 min |
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
@@ -329,7 +330,6 @@ one a run had reached when the figures above were written.
 | `tce_ingest_ls` | 28,273 | not started |
 | `tce_csr` | 37,708 | not started |
 | `tce_layout_ingest` | 38,889 | not started |
-| `tce_layout_detect` | 25,834 | not started |
 | `tce_layout_near` | 28,708 | not started |
 | `tce_layout_tapdet` | 30,786 | not started |
 
@@ -373,7 +373,7 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 16 of its 24 runs on the current RTL. The
+- Layout (`make pnr`) has routed 17 of its 24 runs on the current RTL. The
   others are listed in the Layout section. Release 1.0, which the `VERSION`
   register and `sw/tce_regs.h` already give, needs every one of them routed
   with no negative slack, no DRC violation and no unrouted net.
