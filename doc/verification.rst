@@ -2406,10 +2406,10 @@ top-level case therefore builds the netlist module by module:
    their ASAP7 Liberty views, in one run per module, with the modules below
    it read as black boxes.
 3. Every subtree of 1 to 12 MB of netlist text becomes a block. These are
-   the units and the submodules of ``tce_xform`` and ``tce_refill``, 19 blocks in
+   the units and the submodules of ``tce_xform`` and ``tce_refill``, 20 blocks in
    all. Each block is verilated into a library of its own
    (``verilator --lib-create``) and then compiled in a separate step.
-4. The testbench build links the 19 libraries with ``tce_top``, the own logic
+4. The testbench build links the 20 libraries with ``tce_top``, the own logic
    of ``tce_xform`` and ``tce_refill``, and their small submodules.
 
 Synthesis splits each vector between the units into one wire per bit
@@ -2435,9 +2435,8 @@ hours. It runs by hand before a release, on a machine with at least
 12 GB available. Both checks run the default build only, because the reduced
 builds are not synthesized, and both run with zero delays, so they check
 function and not timing. The table gives the steps as measured with
-``JOBS=2`` on a machine shared with layout runs. The top-level case ran on
-the netlist of the RTL with the detector but before the noise credit, and
-the reset check on the netlist of the synthesis in the first row.
+``JOBS=2`` on the netlist of its first row, on a machine shared with layout
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -2451,29 +2450,33 @@ the reset check on the netlist of the synthesis in the first row.
      - 1 h 18 min
      - 4.7 GB
      - ``make synth``
-   * - Split into 105 module files
-     - 17 s
+   * - Split into 106 module files
+     - 8 s
      - 0.2 GB in the script itself
      - ``make netlist`` (top-level case)
-   * - Standard cells to gates, 105 Yosys runs, two at a time
-     - 240 s, longest run 77 s
-     - 1.87 GB in the largest run (the jammed-tone detector)
+   * - Standard cells to gates, 106 Yosys runs, two at a time
+     - 136 s, longest run 31 s
+     - 1.25 GB in the largest run (the jammed-tone detector)
      - same
-   * - Verilation of 19 blocks, two at a time
-     - 360 s, longest run 107 s
+   * - Verilation of 20 blocks, two at a time
+     - 206 s, longest run 57 s
      - 1.43 GB in the largest run (the lane twiddles of ``tce_xform``)
      - same
-   * - C++ compile of 19 blocks at ``-O0``, two at a time
-     - 540 s, longest run 115 s
-     - 0.57 GB in the largest run
+   * - C++ compile of 20 blocks at ``-O0``, two at a time
+     - 321 s, longest run 74 s
+     - 0.54 GB in the largest run
      - same
    * - Testbench build and link
-     - 319 s
-     - 5.6 GB
+     - 173 s
+     - 4.66 GB
      - same
    * - ``basic_4x4_n64`` run on the netlist, 268 checks passed
-     - 15 s
-     - 0.08 GB
+     - 8 s
+     - 0.14 GB
+     - same
+   * - Whole top-level case from an empty build folder
+     - 14 min 14 s
+     - 4.66 GB in its largest step
      - same
    * - Icarus build of the netlist and harness
      - 71 s
