@@ -1084,7 +1084,8 @@ Results
 ~~~~~~~
 
 These figures were measured by ``make test`` and ``make coverage-report``
-(the two steps of ``make coverage``) over 218 runs, all of them passing.
+(the two steps of ``make coverage``) in the last ``.ci/run``, over 223 runs,
+all of them passing.
 
 .. list-table::
    :header-rows: 1
@@ -1094,10 +1095,10 @@ These figures were measured by ``make test`` and ``make coverage-report``
      - Result
    * - Lines
      - 90%
-     - 2,939 of 2,940 (99.9%)
+     - 2,938 of 2,939 (99.9%)
    * - Branches
      - 90%
-     - 844 of 850 (99.2%)
+     - 846 of 852 (99.2%)
    * - Cover points
      - all
      - 71 of 71
