@@ -1108,7 +1108,7 @@ stimulus. They stay in the figures. The run above left 7 points unreached
 (``tce_csr.sv`` line 164, ``tce_ingest.sv`` lines 242 and 474,
 ``tce_mem_banks.sv`` line 174, ``tce_out.sv`` lines 337 and 357 and
 ``tce_refill_forward.sv`` line 142), each a point of this list. The
-default item of the sequencer's state case (``tce_seq.sv`` line 484) is in
+default item of the sequencer's state case (``tce_seq.sv`` line 507) is in
 ``dv/coverage_waivers.txt``, because the detector step made it unreachable
 when the state came to use all eight codes of its three bits. The list's
 point for both banks QUEUED is not among the unreached ones since cases
