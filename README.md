@@ -326,7 +326,7 @@ one a run had reached when the figures above were written.
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
 | `tce_seq` | 26,253 | started again with the noise credit and stopped in placement, to leave memory for the netlist checks |
-| `tce_mem` | 25,782 | stopped in placement to free memory for the other runs |
+| `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair at BC stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros |
 | `tce_ingest_ls` | 28,273 | not started |
 | `tce_csr` | 37,708 | not started |
 | `tce_layout_ingest` | 38,889 | not started |
@@ -377,6 +377,17 @@ feature or check not yet built.
   others are listed in the Layout section. Release 1.0, which the `VERSION`
   register and `sw/tce_regs.h` already give, needs every one of them routed
   with no negative slack, no DRC violation and no unrouted net.
+- The first layout attempt of `tce_mem` fails its hold repair. The
+  macros' clock arrives about a nanosecond after the clock source once the
+  tree spans the 25 macros, while the data and address pins of the slot and
+  excision macros are fed from input ports whose minimum delay (5% of the
+  period) is counted from the source. Hold at BC is then -1,088.2 ps on
+  5,951 paths, and the repair stops at its buffer limit. In the block these
+  pins are driven by registers of other units on the same clock tree, so the
+  port constraint, not the RTL, sets the figure. The fix (a floorplan that
+  shortens the macro clock, a port minimum delay that counts the clock
+  latency of the driving units with its reason written, or registers in
+  front of the macros) is not chosen yet.
 - The jammed-tone detector is 144,281 of the 222,518 cells of `tce_ingest`
   (`make synth UNIT=tce_ingest`), most of it the 64 squares and the per-tone
   products of the scan front end, and it raises the block by about a fifth.
