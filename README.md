@@ -377,9 +377,10 @@ feature or check not yet built.
   others are listed in the Layout section. Release 1.0, which the `VERSION`
   register and `sw/tce_regs.h` already give, needs every one of them routed
   with no negative slack, no DRC violation and no unrouted net.
-- The first layout attempt of `tce_mem` fails its hold repair. The
-  macros' clock arrives about a nanosecond after the clock source once the
-  tree spans the 25 macros, while the data and address pins of the slot and
+- The first layout attempt of `tce_mem` fails its hold repair. From the
+  hold figures and the macros' 50 ps hold time, we infer that the macros'
+  clock arrives about a nanosecond after the clock source once the tree
+  spans the 25 macros (the run's clock latency report was not read), while the data and address pins of the slot and
   excision macros are fed from input ports whose minimum delay (5% of the
   period) is counted from the source. Hold at BC is then -1,088.2 ps on
   5,951 paths, and the repair stops at its buffer limit. In the block these
