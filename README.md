@@ -292,6 +292,7 @@ time is the sum of its steps, on a machine shared with other jobs.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tce_seq` | 26,253 | 3,699 | 33.0% | 649.5 / 0.0 | 50.3 / 0.0 | 0 | 0 | 9.9 GB | 45 min |
 | `tce_out` | 19,406 | 2,701 | 33.9% | 1050.4 / 0.0 | 38.6 / 0.0 | 0 | 0 | 7.2 GB | 135 min |
 | `tce_layout_cross` | 9,800 | 1,426 | 31.7% | 1343.1 / 0.0 | 27.5 / 0.0 | 0 | 0 | 4.0 GB | 52 min |
 | `tce_layout_xform` | 15,171 | 4,197 | 33.9% | 1626.9 / 0.0 | 22.9 / 0.0 | 0 | 0 | 8.7 GB | 109 min |
@@ -325,7 +326,6 @@ one a run had reached when the figures above were written.
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_seq` | 26,253 | started again with the noise credit and stopped in placement, to leave memory for the netlist checks |
 | `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair at BC stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros |
 | `tce_ingest_ls` | 28,273 | not started |
 | `tce_csr` | 37,708 | not started |
@@ -373,7 +373,7 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 17 of its 24 runs on the current RTL. The
+- Layout (`make pnr`) has routed 18 of its 24 runs on the current RTL. The
   others are listed in the Layout section. Release 1.0, which the `VERSION`
   register and `sw/tce_regs.h` already give, needs every one of them routed
   with no negative slack, no DRC violation and no unrouted net.
