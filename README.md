@@ -327,10 +327,10 @@ one a run had reached when the figures above were written.
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
 | `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair at BC stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros |
-| `tce_ingest_ls` | 28,273 | not started |
+| `tce_ingest_ls` | 28,273 | started |
 | `tce_csr` | 37,708 | not started |
 | `tce_layout_ingest` | 38,889 | not started |
-| `tce_layout_near` | 28,708 | not started |
+| `tce_layout_near` | 28,708 | in detailed routing |
 | `tce_layout_tapdet` | 30,786 | not started |
 
 What `make pnr` does not cover:
