@@ -465,8 +465,11 @@ feature or check not yet built.
   (`tce_xform_bmc`, N = 64, 64 cycles).
 - The noise credit in `tce_seq` counts an inverse job from its offer, so it
   also counts blocks still in refill and the engine, and it holds inverse
-  jobs back in ordinary 4x4 packets at N = 64 (up to 20 cycles a run in
-  `noise_wait_4x4`). No output or latency figure of `make test` changed, and
+  jobs back in ordinary 4x4 packets at N = 64 (75 cycles in
+  `noise_credit_n64`, and at most 132 in one run of the seed sweep described
+  in the verification document, which is not in the repository). Tapdet
+  never had more than 4 blocks waiting. No output or latency figure of
+  `make test` changed, and
   a one-off trace comparison found the engine output unchanged in every run
   where it held a job. No case has a held job that leaves the engine input
   idle, and no test measures what such a pattern would cost in latency.
