@@ -202,7 +202,7 @@ the other runs keep the hierarchy.
 
 | Unit | Cells (`make synth UNIT=...`) | Runs of `make pnr UNIT=...`, cells | Left out of the runs |
 | --- | --- | --- | --- |
-| tce_ingest | 222,518, of which `tce_ingest_detect` 94,351 and its `tce_ingest_detect_near` 49,930 | `tce_ingest_ls` 28,273, `tce_layout_ingest` 38,889, `tce_layout_detect` 25,834, `tce_layout_near` 28,708 | antennas 1 to 3 of the beat rotation, gathering, saturation checks and sample powers, lanes 0 to 6 of the detector's scan front end (squares, tone powers and censor products) and of its Ptone * Nkept products, and antennas 1 to 3 of the detector's neighbour windows |
+| tce_ingest | 222,518, of which `tce_ingest_detect` 94,351 and its `tce_ingest_detect_near` 49,930 | `tce_ingest_ls` 28,667, `tce_layout_ingest` 38,889, `tce_layout_detect` 25,834, `tce_layout_near` 28,708 | antennas 1 to 3 of the beat rotation, gathering, saturation checks and sample powers, lanes 0 to 6 of the detector's scan front end (squares, tone powers and censor products) and of its Ptone * Nkept products, and antennas 1 to 3 of the detector's neighbour windows |
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
 | tce_refill | 107,514 | `tce_layout_interp` 17,862, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register, and output lanes 1 to 6 of the interpolating feed's neighbour selection and ramp arithmetic |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_layout_cross` 9,800, `tce_xform_reorder` 13,217 and 8 macros, `tce_layout_xform` 15,171 | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and output lanes 0 to 6 of the cross-lane butterfly |
@@ -298,6 +298,7 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_layout_xform` | 15,171 | 4,197 | 33.9% | 1626.9 / 0.0 | 22.9 / 0.0 | 0 | 0 | 8.7 GB | 109 min |
 | `tce_layout_interp` | 17,862 | 2,677 | 31.9% | 1507.9 / 0.0 | 29.4 / 0.0 | 0 | 0 | 6.7 GB | 44 min |
 | `tce_layout_refill` | 24,141 | 3,602 | 32.2% | 947.8 / 0.0 | 27.1 / 0.0 | 0 | 0 | 8.4 GB | 40 min |
+| `tce_ingest_ls` | 28,667 | 3,365 | 30.8% | 722.5 / 0.0 | 31.1 / 0.0 | 0 | 0 | 9.3 GB | 31 min |
 | `tce_layout_near` | 28,708 | 4,073 | 31.5% | 145.1 / 0.0 | 27.0 / 0.0 | 0 | 0 | 9.5 GB | 41 min |
 | `tce_layout_detect` | 25,834 | 3,461 | 31.0% | 972.2 / 0.0 | 22.4 / 0.0 | 0 | 0 | 8.8 GB | 38 min |
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1394.1 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.6 GB | 76 min |
@@ -328,10 +329,9 @@ one a run had reached when the figures above were written.
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
 | `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair at BC stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros |
-| `tce_ingest_ls` | 28,273 | in detailed routing |
 | `tce_csr` | 37,708 | not started |
 | `tce_layout_ingest` | 38,889 | not started |
-| `tce_layout_tapdet` | 30,786 | not started |
+| `tce_layout_tapdet` | 30,786 | in detailed routing |
 
 What `make pnr` does not cover:
 
@@ -373,7 +373,7 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 19 of its 24 runs on the current RTL. The
+- Layout (`make pnr`) has routed 20 of its 24 runs on the current RTL. The
   others are listed in the Layout section. Release 1.0, which the `VERSION`
   register and `sw/tce_regs.h` already give, needs every one of them routed
   with no negative slack, no DRC violation and no unrouted net.
