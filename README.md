@@ -301,6 +301,7 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_ingest_ls` | 28,667 | 3,365 | 30.8% | 722.5 / 0.0 | 31.1 / 0.0 | 0 | 0 | 9.3 GB | 31 min |
 | `tce_layout_near` | 28,708 | 4,073 | 31.5% | 145.1 / 0.0 | 27.0 / 0.0 | 0 | 0 | 9.5 GB | 41 min |
 | `tce_layout_detect` | 25,834 | 3,461 | 31.0% | 972.2 / 0.0 | 22.4 / 0.0 | 0 | 0 | 8.8 GB | 38 min |
+| `tce_layout_tapdet` | 30,786 | 4,210 | 31.2% | 734.1 / 0.0 | 28.9 / 0.0 | 0 | 0 | 10.6 GB | 32 min |
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1394.1 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.6 GB | 76 min |
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
@@ -331,7 +332,6 @@ one a run had reached when the figures above were written.
 | `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair at BC stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros |
 | `tce_csr` | 37,708 | not started |
 | `tce_layout_ingest` | 38,889 | not started |
-| `tce_layout_tapdet` | 30,786 | in detailed routing |
 
 What `make pnr` does not cover:
 
@@ -373,7 +373,7 @@ What `make pnr` does not cover:
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 20 of its 24 runs on the current RTL. The
+- Layout (`make pnr`) has routed 21 of its 24 runs on the current RTL. The
   others are listed in the Layout section. Release 1.0, which the `VERSION`
   register and `sw/tce_regs.h` already give, needs every one of them routed
   with no negative slack, no DRC violation and no unrouted net.
