@@ -299,6 +299,17 @@ The other keys belong to the generator.
      - configurations, tone maps and training drawn from the seed, one
        packet each. With ``jammed`` each packet also draws ``GAMMA``,
        ``BETA``, interferers and erasures.
+   * - ``random_tones``
+     - ``count``, ``n_log``, ``sink``
+     - packets of drawn samples, each with its own format and a standard,
+       random or gapped map, sometimes with map bits above N. Every
+       antenna has uniform samples of its own spread, and a few tones
+       are 1.5 to 40 times stronger on some antennas and symbols, some
+       of them at (-2048, -2048), with erased samples and tones. The
+       model finds for each known tone the largest ``GAMMA`` that raises
+       it, and the packet runs at one such limit or one above it, drawn
+       evenly over the distinct limits from 1 to 254. The sink speed is
+       drawn from ``sink`` before each packet.
    * - ``random_mix``
      - ``count``, ``n_log``, ``idle_limits``
      - ``count`` events drawn from the seed and sent back to back: clean
@@ -473,7 +484,10 @@ exercise.
        ``detect_legacy_cfg2``, ``detect_registers``,
        ``detect_no_excision``, ``detect_formats``, ``detect_random``,
        ``detect_random_builds``, ``detect_random_no_excision``,
-       ``detect_reset_during_scan``
+       ``detect_reset_during_scan``, ``detect_limits_symbols``,
+       ``detect_window_gaps``, ``detect_power_rails``,
+       ``detect_last_antenna``, ``detect_scan_overlap``,
+       ``detect_random_decisions``
      - the detector rule, shared flags, header counts and their
        saturation, K = 0 from flags, ``GAMMA`` shadowing, ``CFG3`` and
        ``VERSION``, the ``EXCISION_EN`` = 0 build (see "Jammed-tone
@@ -486,7 +500,7 @@ exercise.
      - the latency figures of the requirements, with the detector off and
        on
    * - Noise credit
-     - ``noise_wait_4x4``, ``noise_credit_n64``
+     - ``noise_wait_4x4``, ``noise_credit_n64``, ``noise_credit_stalls``
      - at most 9 inverse blocks waiting for their noise result, at the
        highest block rate of a 4x4 packet, and the credit holding jobs back
        in 12 packets in a row (see "Unit contracts")
@@ -725,6 +739,33 @@ stimulus stops giving the flags it was written for fails at generation.
    * - ``detect_no_excision``
      - the ``EXCISION_EN`` = 0 build with ``GAMMA`` 12, 1 and 255 on
        jammed packets: no flag, counts zero, ``CFG3`` read back
+   * - ``detect_limits_symbols``
+     - a tone on the censoring limit and one unit of power above it at
+       Nsym 2, 3 and 4 and with an odd Nsamp, which decides its flag at
+       ``GAMMA`` 4, and tones equal to ``GAMMA`` times the censored mean
+       (255) and times the neighbour mean (100), and one unit above each
+   * - ``detect_window_gaps``
+     - one used neighbour 3 to 8 tones above or below a strong tone, a
+       censored neighbour beside a kept one, single neighbours across the
+       wrap at N = 128 and 256, and neighbours erased in one symbol and
+       in all
+   * - ``detect_power_rails``
+     - jammers at the rails on I alone, Q alone and both, Ptone = 2^25
+       and Pnear = 2^28 in a railed block, and at N = 512 Psum = 2^34 and
+       ``GAMMA`` times Pkept above 2^41
+   * - ``detect_last_antenna``
+     - every N and prefix with one to four antennas and symbols, jammers
+       near DC and the band edges on the last antenna alone, strong tones
+       on the first antenna at or above Nrx, one jammer per antenna, and
+       an erased strong tone raised nowhere
+   * - ``detect_scan_overlap``
+     - a new format, map and ``GAMMA`` applied during a packet's scans
+       and a packet ingested before they end, aborts of every cause and a
+       claim of the freed bank during the scans, and resets during short
+       scans and during scans with a packet in ingest
+   * - ``detect_random_decisions``
+     - 60 packets of the ``random_tones`` step, each with ``GAMMA`` on
+       one tone's flag decision, under sink stalls
 
 ``latency_worst_detect_n64`` and ``latency_worst_detect_n512`` run with
 ``GAMMA`` at 12. At N = 64 the weak packets carry interferers at 8 and 2 dB,
@@ -1624,6 +1665,11 @@ lose a result.
      - N = 64
      - 4
      - 75
+   * - ``noise_credit_stalls`` (12 and 16 links, stopped and slow sink,
+       detector on)
+     - N = 64
+     - 4
+     - 78
 
 Every figure is the same in each build that runs the case. At the end of
 every run, ``tce_tapdet`` prints the largest count since the last reset, and

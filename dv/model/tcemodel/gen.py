@@ -859,6 +859,8 @@ class Generator:
             return stim.noise_only(self.rng, cfg, step.get("rms", 64.0))
         if kind == "tones":
             return tone_samples(step, cfg)
+        if kind == "drawn":
+            return step["samples"]
         chan = step.get("channel", {})
         response = stim.channel_taps(self.rng, cfg.nrx, cfg.nss, chan.get("taps", 5), cfg.size,
                                      chan.get("offset", 0), chan.get("extra"), chan.get("equal", False))
@@ -1084,6 +1086,107 @@ class Generator:
                 self._jam(packet, 64 << n_log, nsym)
             self.op_packet(packet)
             self.collect()
+
+    def op_random_tones(self, step):
+        """Back-to-back packets of drawn samples, each with GAMMA on one tone's flag decision."""
+        for index in range(step["count"]):
+            n_log = int(self.rng.choice(step.get("n_log", [0, 1, 2, 3])))
+            size = 64 << n_log
+            nsym = int(self.rng.integers(1, 5))
+            nss = int(self.rng.integers(1, nsym + 1))
+            nrx = int(self.rng.integers(1, 5))
+            used = self._drawn_map(size)
+            yi, yq, erase = self._drawn_samples(size, nsym)
+
+            # GAMMA at the largest value that raises a tone, or one above it
+            gamma, decided = self._decision_gamma(yi[:, :nrx], yq[:, :nrx], erase[:, :nrx], used, nsym)
+            words = stim.map_words(used)
+            if self.rng.random() < 0.3:
+                # map bits at or above N, which the block must ignore
+                for word in range(size // 32, 16):
+                    words[word] = int(self.rng.integers(0, 1 << 32))
+            cfg = dict(op="config", n_log=n_log, cp_eighth=int(self.rng.integers(0, 2)), nrx=nrx,
+                       nss=nss, nsym=nsym, niter=int(self.rng.integers(1, 3)),
+                       cover=0x6CA0 if nsym != 3 else self._cover3(nss), tone_map=words,
+                       training="random", gamma=gamma)
+            self.op_config(cfg)
+            speed = int(self.rng.choice(step.get("sink", [100])))
+            if speed != self.sink:
+                self.op_sink(dict(op="sink", percent=speed))
+            label = "drawn %d, GAMMA %d%s" % (index, gamma, decided)
+            self.op_packet(dict(op="packet", kind="drawn", samples=(yi, yq, erase), label=label))
+            self.collect()
+
+    def _drawn_map(self, size):
+        """The standard map, a random map, or every tone with short gaps."""
+        pick = self.rng.random()
+        if pick < 0.3:
+            return stim.standard_used(size.bit_length() - 7)
+        if pick < 0.6:
+            return self.rng.random(size) < self.rng.uniform(0.3, 1.0)
+        used = np.ones(size, dtype=bool)
+        for _ in range(int(self.rng.integers(1, 6))):
+            start = int(self.rng.integers(0, size))
+            used[[(start + k) % size for k in range(int(self.rng.integers(1, 9)))]] = False
+        return used
+
+    def _drawn_samples(self, size, nsym):
+        """Uniform samples per antenna, strong tones on some antennas and symbols, and erasures."""
+        shape = (nsym, 4, size)
+        spread = self.rng.integers(20, 400, 4)
+        yi = np.zeros(shape, dtype=np.int64)
+        yq = np.zeros(shape, dtype=np.int64)
+        for antenna in range(4):
+            yi[:, antenna] = self.rng.integers(-spread[antenna], spread[antenna] + 1, (nsym, size))
+            yq[:, antenna] = self.rng.integers(-spread[antenna], spread[antenna] + 1, (nsym, size))
+        for _ in range(int(self.rng.integers(0, 7))):
+            tone = int(self.rng.integers(0, size))
+            antennas = [a for a in range(4) if self.rng.random() < 0.5] or [int(self.rng.integers(0, 4))]
+            symbols = [n for n in range(nsym) if self.rng.random() < 0.8] or [0]
+            gain = float(np.exp(self.rng.uniform(np.log(1.5), np.log(40.0))))
+            railed = self.rng.random() < 0.15
+            for n in symbols:
+                for antenna in antennas:
+                    level = min(2047.0, spread[antenna] * gain)
+                    phase = self.rng.uniform(0, 2 * np.pi)
+                    yi[n, antenna, tone] = int(round(level * np.cos(phase)))
+                    yq[n, antenna, tone] = int(round(level * np.sin(phase)))
+                    if railed:
+                        yi[n, antenna, tone] = yq[n, antenna, tone] = stim.RAIL_LOW
+        erase = self.rng.random(shape) < self.rng.choice([0.0, 0.01, 0.05])
+        for _ in range(int(self.rng.integers(0, 3))):
+            erase[:, int(self.rng.integers(0, 4)), int(self.rng.integers(0, size))] = True
+        return yi, yq, erase
+
+    def _decision_gamma(self, yi, yq, erase, used, nsym):
+        """A GAMMA from 1 to 255 at which one tone's flag turns, with the tone it turns.
+
+        Tone k of antenna r is raised for every GAMMA up to its limit, the
+        smaller of ceil(Ptone Nkept / Pkept) - 1 and ceil(Ptone Nnear / Pnear) - 1.
+        """
+        _, figures = fixed.detect(yi, yq, erase, used, nsym, 1)
+        power = fixed.tone_power(yi, yq, nsym)
+        known = used[None, :] & ~np.asarray(erase, dtype=bool)[:nsym].any(axis=0)
+        limits = []
+        for antenna, figure in enumerate(figures):
+            if figure["kept_sum"] == 0:
+                continue
+            for tone in np.flatnonzero(known[antenna] & (figure["near_count"] > 0)):
+                tone_power = int(power[antenna, tone])
+                limit = -(-tone_power * figure["kept_count"] // figure["kept_sum"]) - 1
+                if figure["near_sum"][tone] > 0:
+                    near = int(figure["near_sum"][tone])
+                    limit = min(limit, -(-tone_power * int(figure["near_count"][tone]) // near) - 1)
+                if 1 <= limit <= 254:
+                    limits.append((limit, antenna, int(tone)))
+        if not limits:
+            return int(self.rng.choice([1, 2, 12, 255])), ""
+        # every limit equally likely, so the rare high ones get drawn
+        values = sorted({entry[0] for entry in limits})
+        wanted = values[int(self.rng.integers(0, len(values)))]
+        limit, antenna, tone = [entry for entry in limits if entry[0] == wanted][0]
+        gamma = limit + int(self.rng.integers(0, 2))
+        return gamma, ", tone %d of antenna %d raised up to %d" % (tone, antenna, limit)
 
     def op_random_mix(self, step):
         """Packets, aborts, truncations, stray beats, idle gaps and applies, drawn at random.
