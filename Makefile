@@ -34,7 +34,7 @@ need_tool = command -v $(1) >/dev/null || { echo "$@: $(1) not found on PATH" >&
 need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 
 .PHONY: ci lint elab test coverage coverage-report model accept mutants mutants-ci mutants-draw equiv
-.PHONY: synth pnr netlist formal clean
+.PHONY: synth pnr boundary netlist formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(PROOFS)) lint-header
 
 # Lint, elaboration and the proofs are single-threaded, so they share the JOBS
@@ -203,6 +203,22 @@ pnr:
 	@mkdir -p $(SYN_WORK)
 	$(ORFS) finish
 	$(PYTHON) syn/report.py --stage pnr $(BUILD_DIR)/syn/$(UNIT) $(UNIT)
+
+# Paths between the units of a hierarchical netlist, at the slow corner with the
+# libraries of the flow (outside CI). BOUNDARY_NETLIST may name a netlist built
+# elsewhere.
+BOUNDARY_NETLIST ?= $(SYN_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
+
+boundary:
+	@test -n "$(FLOW_HOME)" || { echo "$@: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call need_tool,sta)
+	@$(call need_file,$(BOUNDARY_NETLIST))
+	@mkdir -p $(SYN_WORK) $(BUILD_DIR)/boundary
+	@libs=$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+		test -n "$$libs" || { echo "$@: the flow lists no library" >&2; exit 1; }; \
+		BOUNDARY_LIBS="$$libs" BOUNDARY_NETLIST=$(BOUNDARY_NETLIST) BOUNDARY_TOP=$(UNIT) \
+		BOUNDARY_SDC=syn/constraint.sdc BOUNDARY_REPORT=$(BUILD_DIR)/boundary/$(UNIT).rpt \
+		sta -no_init -no_splash -exit syn/boundary.tcl
 
 # Release checks on the whole-block netlist (outside CI): one top-level case
 # in Verilator and leaving reset from X in Icarus. The synthesis step reruns
