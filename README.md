@@ -368,6 +368,35 @@ What `make pnr` does not cover:
 - The whole block as one floorplan, with its macro placement, power grid and
   clock tree.
 
+`make boundary` checks the paths between units on the whole-block netlist
+of `make synth`, outside CI. A unit run lets the logic on each side of a
+port take 70% of the period, so the two halves of a path between units
+could add up to 140%. The unit runs add up to a timed block when, on every
+path between two units, one half fits in the other unit's port budget (30%)
+with a tenth of the period left for the wire. A pair of a driving and a
+loading unit therefore fails when both halves exceed 625 ps.
+
+The check times the netlist at the slow corner with `syn/constraint.sdc`
+and no wires. It splits the worst path through each net between two units
+at the unit pins, rising and falling edges apart. The driving half runs
+from the clock edge to the output pin of the driving unit, and the loading
+half from the input pin of the loading unit to the capture point, setup
+included. Where a net passes through the gates of `tce_top` itself (the
+PROCESS bank select and the engine write enables), those gates count
+against the wire allowance. A net with no timed path (a constant bit or an
+input that the loading unit does not use) is listed as untimed. Every pair
+is written to `build/boundary/tce_top.rpt`.
+`make boundary UNIT=tce_refill` checks the submodules of a unit in the
+same way.
+
+| `make boundary` | Nets | Driver and loader pairs | Passed | Failed | Untimed | Run time, memory |
+| --- | --- | --- | --- | --- | --- | --- |
+| `tce_top` | 10,359 | 15,190 | 11,895 | 0 | 3,295 (3,284 unused inputs, 11 constant bits) | 2 min, 2.9 GB |
+
+The closest pair is `o_pkt_done` of `tce_out` into `tce_csr`, with a
+driving half of 989.3 ps that starts at the `i_m_axis_tready` input port
+and a loading half of 618.4 ps.
+
 ## Known issues
 
 Each line is a missed target, a failing test kept in the suite, or a
