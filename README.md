@@ -356,15 +356,13 @@ What `make pnr` does not cover:
   The reorder buffer's block start and busy outputs are combinational in the
   RTL but registers in its stand-in, so the tag queue's pop and the engine's
   idle output are timed from a register.
-- The paths between units. `tce_top` has no logic of its own, but every
-  unit is timed alone against the port delays of `syn/constraint.sdc`, so a
-  path that leaves one unit and enters another is not timed end to end.
-  The unit checks cover such a path only where one of its ends is a
-  register that drives or samples the port directly, which is not so for
-  the combinational path of `tce_ingest` from its active configuration to
-  its cause output (through `tce_ingest_cover`). The whole-block
-  synthesis (`make synth`) times every such path for setup without wires,
-  and none has hold timing.
+- The wires between units and hold across a unit boundary. Every unit is
+  laid out alone against the port delays of `syn/constraint.sdc`, and
+  `make boundary` (below) shows that on every path between two units one
+  half fits in the other unit's port budget. That check times the
+  synthesized netlist for setup without wires, so the wire between two
+  units is covered only by its allowance of a tenth of the period, and no
+  run times hold from one unit's register into another's.
 - The whole block as one floorplan, with its macro placement, power grid and
   clock tree.
 
@@ -427,8 +425,11 @@ feature or check not yet built.
   figures were 143,720 cells and +314.8 ps, so the hierarchy boundary costs
   about 560 cells and 113 ps of synthesis slack. With it the whole block is
   826,770 cells (`make synth`), against 666,918 before it.
-- Paths between units are timed only against each unit's port delays, not
-  end to end, because the whole block is never laid out as one.
+- Paths between units are not laid out end to end, because the whole block
+  is never laid out as one. `make boundary` finds no path between two units
+  whose halves both exceed their port budget, but the wires between units
+  are covered only by its allowance and hold across a boundary is not
+  timed.
 - An interferer at the edge of the used band costs more than 1 dB even
   when the detector flags every jammed tone, because flagged edge tones are
   estimated from one side. At 4x4 with 208 channels per point, tones 23
