@@ -21,6 +21,8 @@ MUTANT_UNITS := xform tapdet csr mem seq ingest out refill
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_COUNT := 30
 MUTANT_SEED := 1
+MUTANT_LINES := dv/mutant_lines.txt
+MUTANT_LINES_COUNT := 42
 
 # Implementation
 UNIT ?= tce_top
@@ -34,6 +36,7 @@ need_tool = command -v $(1) >/dev/null || { echo "$@: $(1) not found on PATH" >&
 need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 
 .PHONY: ci lint elab test coverage coverage-report model accept mutants mutants-ci mutants-draw equiv
+.PHONY: mutants-draw-lines
 .PHONY: synth pnr netlist formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(PROOFS)) lint-header
 
@@ -137,10 +140,16 @@ coverage-report:
 		--out $(COVER_DIR)/report --target $(COVER_TARGET) \
 		|| { echo "coverage: FAILED"; exit 1; }
 
-# Mutants
+# Mutants. The first draw took 30 rows across the units, and the second added
+# 12 from the detector, DETECT state, noise credit and CFG3 lines.
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --count $(MUTANT_COUNT) \
 		--seed $(MUTANT_SEED)
+
+mutants-draw-lines:
+	@$(call need_file,$(MUTANT_LINES))
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --count $(MUTANT_LINES_COUNT) \
+		--seed $(MUTANT_SEED) --lines $(MUTANT_LINES)
 
 mutants:
 	@$(call need_file,$(MUTANT_TABLE))

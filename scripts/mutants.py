@@ -27,7 +27,8 @@ HEADER = """\
 # Mutant table. Every row is a deliberate test bug: a one-line fault in the RTL
 # that scripts/mutants.py applies to a copy of the tree under build/mutants/,
 # never to the design itself. The rows were drawn with shuf from a seeded
-# random source (make mutants-draw) and are run by make mutants.
+# random source (make mutants-draw, and make mutants-draw-lines for M32 on,
+# from the new lines listed in dv/mutant_lines.txt) and are run by make mutants.
 # test names the runs that must catch the fault, as scripts/run_tests.py
 # selections separated by spaces (tb_xform, tb_top/default/<case>), or make
 # equiv for a row that is proved equivalent with eqy (formal/eqy/tce_mut_<id>.eqy).
@@ -202,6 +203,21 @@ def anchor(row):
     return min(matches, key=lambda match: abs(match - int(row["line"])))
 
 
+def line_ranges(name):
+    """(file, first, last) of every range in a list of file:first-last lines."""
+    ranges = []
+    for text in table_path(name).read_text().splitlines():
+        text = re.sub(r"#.*", "", text).strip()
+        if not text:
+            continue
+        match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?", text)
+        if not match:
+            raise SystemExit(f"mutants draw: cannot parse line range: {text}")
+        first = int(match.group(2))
+        ranges.append((match.group(1), first, int(match.group(3) or first)))
+    return ranges
+
+
 def draw(args):
     table = table_path(args.table)
     rows = read_table(table)
@@ -220,6 +236,16 @@ def draw(args):
     rows = kept
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = [entry for entry in candidates(ROOT) if (entry[1], entry[2]) not in taken]
+
+    # A later draw can be held to the lines of new logic
+    if args.lines:
+        ranges = line_ranges(args.lines)
+        known = {path for unit in UNITS for path in unit_files(ROOT, unit)}
+        for path, first, last in ranges:
+            if path not in known:
+                raise SystemExit(f"mutants draw: {path} in {args.lines} is no unit's RTL file")
+        pool = [entry for entry in pool
+                if any(entry[1] == path and first <= entry[2] <= last for path, first, last in ranges)]
     if not pool:
         raise SystemExit("mutants draw: no candidate line in the units' RTL files")
 
@@ -445,6 +471,7 @@ def main():
     draw_parser.add_argument("--table", default="dv/mutants.tsv")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--lines", default="", help="draw only from the file:first-last ranges listed here")
     run_parser = commands.add_parser("run", help="run the rows of the given units")
     run_parser.add_argument("--table", default="dv/mutants.tsv")
     run_parser.add_argument("--units", default="", help="space-separated unit names, all when empty")
