@@ -2375,6 +2375,136 @@ reference conversion fired ``a_out_convert``, so that check is live.
 Both runs were made on changed copies of the testbench, outside ``make
 test``.
 
+Planted faults
+--------------
+
+The mutant table ``dv/mutants.tsv`` holds one-line faults that are planted on
+purpose, to show that the tests can fail. For each row ``make mutants`` copies
+the tree under ``build/mutants``, writes the row's new text over its line in
+the copy, builds the testbench there and runs the row's test. A row is killed
+by a failed check, an assertion or the cycle watchdog, and a build error or a
+wall-clock time-out is no kill. A row whose fault cannot change the ports is
+proved equivalent with eqy instead (``make equiv``, one
+``formal/eqy/tce_mut_<id>.eqy`` per row).
+
+The first 30 rows were drawn across the units by ``make mutants-draw``, which
+runs shuf on a seeded random source, half of them on control lines. Of these,
+29 are killed and M23 is proved equivalent.
+
+Rows M32 to M43 cover the logic added after that draw: the jammed-tone
+detector, the power sums in ``tce_ingest``, the DETECT state and the noise
+credit in ``tce_seq``, and CFG3 with GAMMA in ``tce_csr``. We found these
+lines with ``git blame`` and listed them as file ranges in
+``dv/mutant_lines.txt``, and ``make mutants-draw-lines`` draws from those
+ranges alone, with the same seed and operators, six control lines and six
+data lines. The ranges hold 118 lines that an operator applies to, 84 of them
+in ``tce_ingest_detect.sv``, and all twelve rows fell in that file. The CFG3
+lines hold no such line, so the register side of GAMMA has no row, and the
+DETECT state and the noise credit got none in this draw.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line of ``tce_ingest_detect.sv``
+     - Fault
+     - Result
+     - Test
+   * - M32
+     - 375, ``gamma_low_valid_r``
+     - ``&&`` to ``||``
+     - survived, waived
+     - every default case
+   * - M33
+     - 227, ``o_raw_re``
+     - ``!=`` to ``==``
+     - killed (assertion)
+     - ``abort_free_edges``
+   * - M34
+     - 238, ``running_r``
+     - condition inverted
+     - killed (assertion)
+     - ``strobes_w1s_w1c``
+   * - M35
+     - 454, ``count_tone_r``
+     - condition inverted
+     - killed (checks)
+     - ``strobes_w1s_w1c``
+   * - M36
+     - 373, ``gamma_high_valid_r``
+     - reset value 1
+     - survived, waived
+     - every default case
+   * - M37
+     - 176, first scan antenna step
+     - condition inverted
+     - killed (assertion)
+     - ``strobes_w1s_w1c``
+   * - M38
+     - 251, censoring limit for one and two symbols
+     - ``2'd0`` to ``2'd1``
+     - killed (checks)
+     - ``detect_equal_taps``
+   * - M39
+     - 290, tone power of symbols 1 and 3
+     - index ``[0]`` to ``[1]``
+     - killed (checks)
+     - ``detect_equal_taps``
+   * - M40
+     - 520, flag pipe
+     - index ``[2]`` to ``[1]``
+     - killed (checks)
+     - ``strobes_w1s_w1c``
+   * - M41
+     - 156, ``group_top``
+     - ``-`` to ``+``
+     - killed (assertion)
+     - ``strobes_w1s_w1c``
+   * - M42
+     - 233, ``running_r``
+     - reset value 1
+     - killed (assertion)
+     - ``abort_free_edges``
+   * - M43
+     - 363, kept sum
+     - index ``[0]`` to ``[1]``
+     - killed (checks)
+     - ``detect_corners``
+
+Each killed row names the cheapest case that kills it, by the CPU time of
+each case on the unchanged tree, after a run of every default case on the
+row's copy. Because GAMMA resets to 12, the detector runs in nearly every
+packet, so a register case such as ``strobes_w1s_w1c`` catches most faults of
+its control. The faults in the censoring limit and the power sums are caught
+by few cases: M38 by ``interferers`` and three detector cases, M39 by five
+detector cases and M43 by two (``detect_corners`` and ``detect_random``).
+
+M32 and M36 pass every case of the default and ``NUM_BANKS`` = 1 builds (153
+runs), and we believe both are equivalent at the ports. Each one adds writes
+of GAMMA Pkept and of the live flag for an antenna. M32 writes them after
+every word of the first scan rather than after the antenna's last word, and
+M36 writes once in the cycle after a reset. The second scan reads an
+antenna's value only after the antenna's last word of the same first scan
+has written it, and N_LOG and Nrx do not change during the scans, so every
+value read is the one the original writes.
+
+An eqy proof of each row was tried on the detector alone, with N_LOG and Nrx
+held while the scans issue requests and both copies started from one reset
+cycle. The scan control, its tags, GAMMA Pkept, the live flags and the group
+results were left unmatched, and each partition ran ``scorr`` and then PDR.
+For both rows 56 of the 57 partitions were proved, among them the flag
+file, the flagged counts and the last known tones (up to 6.5 min each at
+``JOBS`` = 2). The partition of the raised row that the antennas of a group
+share was still undecided when the runs were stopped, after 42 min for M36
+and 37 min for M32 (wall time, on a machine shared with layout runs), so
+neither row is proved. Both stay in the table as survived, waived with
+this reason, and are listed among the known issues.
+
+The twelve rows ran in 5 min 1 s at ``JOBS`` = 2 against every default case,
+of which 136 s built and ran the cases on the unchanged tree, and again in
+2 min 11 s one at a time against their named cases. Each copy built in 10 to
+64 s.
+
 Netlist checks
 --------------
 

@@ -155,7 +155,7 @@ requirements' own figures.
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (reset check) |
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.2% of branches, 71 of 71 cover points | `make coverage` |
-| Planted faults (mutants) | 30, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants`, `make equiv` |
+| Planted faults (mutants) | 30, at most two waived | 42 rows, the 30 of the first draw and 12 drawn later from the detector, DETECT state, noise credit and CFG3 lines: 39 killed, 1 proved equivalent with eqy (M23), 2 survived and waived (M32, M36) | `make mutants`, `make equiv` |
 
 The latency is counted from the input TLAST handshake to the first cycle in
 which header beat 0 is valid, so it includes the output's start after the bank
@@ -473,6 +473,11 @@ feature or check not yet built.
   a one-off trace comparison found the engine output unchanged in every run
   where it held a job. No case has a held job that leaves the engine input
   idle, and no test measures what such a pattern would cost in latency.
+- Mutants M32 and M36 of the jammed-tone detector survive every test and
+  are waived, the only two waivers the table allows. Both only add writes of
+  GAMMA Pkept that the second scan never reads, so we believe they are
+  equivalent at the ports, but their eqy proofs left one partition each
+  undecided ("Planted faults" in the verification document).
 - With one planted fault of the tapdet noise queue, `yosys-smtbmc` names
   the failed assertion of `tce_tapdet_noise` and then crashes while writing
   the induction trace, with Yices and with Bitwuzla. The run ends as an
