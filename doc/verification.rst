@@ -487,7 +487,8 @@ exercise.
        ``detect_reset_during_scan``, ``detect_limits_symbols``,
        ``detect_window_gaps``, ``detect_power_rails``,
        ``detect_last_antenna``, ``detect_scan_overlap``,
-       ``detect_random_decisions``
+       ``detect_random_decisions`` and the ``_one_bank`` versions of the
+       last six
      - the detector rule, shared flags, header counts and their
        saturation, K = 0 from flags, ``GAMMA`` shadowing, ``CFG3`` and
        ``VERSION``, the ``EXCISION_EN`` = 0 build (see "Jammed-tone
@@ -500,7 +501,8 @@ exercise.
      - the latency figures of the requirements, with the detector off and
        on
    * - Noise credit
-     - ``noise_wait_4x4``, ``noise_credit_n64``, ``noise_credit_stalls``
+     - ``noise_wait_4x4``, ``noise_credit_n64``, ``noise_credit_stalls``,
+       ``noise_credit_stalls_one_bank``
      - at most 9 inverse blocks waiting for their noise result, at the
        highest block rate of a 4x4 packet, and the credit holding jobs back
        in 12 packets in a row (see "Unit contracts")
@@ -766,6 +768,32 @@ stimulus stops giving the flags it was written for fails at generation.
    * - ``detect_random_decisions``
      - 60 packets of the ``random_tones`` step, each with ``GAMMA`` on
        one tone's flag decision, under sink stalls
+   * - ``detect_limits_symbols_one_bank``,
+       ``detect_window_gaps_one_bank``, ``detect_power_rails_one_bank``,
+       ``detect_last_antenna_one_bank``,
+       ``detect_random_decisions_one_bank``
+     - the steps of the case without the suffix, with a seed of its own, on
+       the ``NUM_BANKS`` = 1 build, where each packet waits for the one
+       before it to leave
+   * - ``detect_scan_overlap_one_bank``
+     - the scans, applies and resets of ``detect_scan_overlap`` on the
+       ``NUM_BANKS`` = 1 build. A packet that starts during the scans finds
+       the only bank held and is dropped with NO_BANK. The dropped packets
+       carry a tone gap, an early TLAST, a duplicate tone or a cut and
+       count NO_BANK alone, and the next packet claims the bank after the
+       drain or on the edge of the TLAST handshake that frees it
+
+A case runs on several builds only when the generator gives the same script
+for each. With one bank the generator waits for each packet to leave before
+the next starts, so most detector cases need a ``_one_bank`` version of
+their own. ``detect_worked_example``, ``detect_flags_empty_antenna``,
+``detect_legacy_cfg2``, ``detect_wrap_n512``, ``detect_registers`` and the
+two ``latency_worst_detect`` cases give the same script on both builds and
+run on both. ``detect_random_builds`` runs on one bank alone, and every
+other detector case from before ``detect_limits_symbols`` runs on the
+default build alone. The ``EXCISION_EN`` = 0 build has no detector, and
+``detect_no_excision``, ``detect_random_no_excision`` and
+``detect_registers`` run there.
 
 ``latency_worst_detect_n64`` and ``latency_worst_detect_n512`` run with
 ``GAMMA`` at 12. At N = 64 the weak packets carry interferers at 8 and 2 dB,
@@ -1670,6 +1698,11 @@ lose a result.
      - N = 64
      - 4
      - 78
+   * - ``noise_credit_stalls_one_bank`` (its steps on the
+       ``NUM_BANKS`` = 1 build, two packets dropped)
+     - N = 64
+     - 4
+     - 64
 
 Every figure is the same in each build that runs the case. At the end of
 every run, ``tce_tapdet`` prints the largest count since the last reset, and
