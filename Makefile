@@ -23,6 +23,7 @@ MUTANT_COUNT := 30
 MUTANT_SEED := 1
 MUTANT_LINES := dv/mutant_lines.txt
 MUTANT_LINES_COUNT := 42
+MUTANT_GROUPS := rtl/tce_seq.sv:4 rtl/tce_ingest_detect_near.sv:2 rtl/tce_ingest.sv:2
 
 # Implementation
 UNIT ?= tce_top
@@ -36,7 +37,7 @@ need_tool = command -v $(1) >/dev/null || { echo "$@: $(1) not found on PATH" >&
 need_file = test -f $(1) || { echo "$@: $(1) is missing" >&2; exit 1; }
 
 .PHONY: ci lint elab test coverage coverage-report model accept mutants mutants-ci mutants-draw equiv
-.PHONY: mutants-draw-lines
+.PHONY: mutants-draw-lines mutants-draw-groups
 .PHONY: synth pnr boundary netlist formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(PROOFS)) lint-header
 
@@ -141,7 +142,9 @@ coverage-report:
 		|| { echo "coverage: FAILED"; exit 1; }
 
 # Mutants. The first draw took 30 rows across the units, and the second added
-# 12 from the detector, DETECT state, noise credit and CFG3 lines.
+# 12 from the detector, DETECT state, noise credit and CFG3 lines. All 12 fell
+# in tce_ingest_detect.sv, so the third draws a stated count per file from the
+# same lines.
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --count $(MUTANT_COUNT) \
 		--seed $(MUTANT_SEED)
@@ -149,6 +152,11 @@ mutants-draw:
 mutants-draw-lines:
 	@$(call need_file,$(MUTANT_LINES))
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --count $(MUTANT_LINES_COUNT) \
+		--seed $(MUTANT_SEED) --lines $(MUTANT_LINES)
+
+mutants-draw-groups:
+	@$(call need_file,$(MUTANT_LINES))
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --groups "$(MUTANT_GROUPS)" \
 		--seed $(MUTANT_SEED) --lines $(MUTANT_LINES)
 
 mutants:

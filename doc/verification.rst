@@ -2517,6 +2517,48 @@ DETECT state and the noise credit got none in this draw.
      - killed (checks)
      - ``detect_corners``
 
+Because that draw left the DETECT state and the noise credit of
+``tce_seq``, the neighbour test in ``tce_ingest_detect_near.sv`` and the power
+sums of ``tce_ingest`` without a row, ``make mutants-draw-groups`` draws again
+from the same ranges with a stated count per file: four rows in
+``tce_seq.sv``, two in ``tce_ingest_detect_near.sv`` and two in
+``tce_ingest.sv`` (``MUTANT_GROUPS`` in the Makefile, seed 1). It runs shuf
+on the same seeded source once per file and kind. Half of the eight rows are
+on control lines. The ``tce_seq`` ranges hold control lines only, so its four
+rows are all control, and the other two files take data lines to keep the
+half. These are M44 to M51, added to the table before any run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+   * - M44
+     - ``tce_seq.sv`` 502, DETECT state exit
+     - condition inverted
+   * - M45
+     - ``tce_seq.sv`` 308, noise results owed
+     - ``-`` to ``+``
+   * - M46
+     - ``tce_seq.sv`` 598, flagged count clear in INIT
+     - ``==`` to ``!=``
+   * - M47
+     - ``tce_seq.sv`` 564, ``o_detect_start``
+     - ``&&`` to ``||``
+   * - M48
+     - ``tce_ingest_detect_near.sv`` 90, window tag
+     - ``&&`` to ``||``
+   * - M49
+     - ``tce_ingest_detect_near.sv`` 116, neighbour sum
+     - index ``[0]`` to ``[1]``
+   * - M50
+     - ``tce_ingest.sv`` 779, power of a beat's two tones
+     - index ``[1]`` to ``[0]``
+   * - M51
+     - ``tce_ingest.sv`` 777, Q power of a tone
+     - index ``[1]`` to ``[0]``
+
 Each killed row names the cheapest case that kills it, by the CPU time of
 each case on the unchanged tree, after a run of every default case on the
 row's copy. Because GAMMA resets to 12, the detector runs in nearly every

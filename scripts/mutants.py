@@ -27,8 +27,13 @@ HEADER = """\
 # Mutant table. Every row is a deliberate test bug: a one-line fault in the RTL
 # that scripts/mutants.py applies to a copy of the tree under build/mutants/,
 # never to the design itself. The rows were drawn with shuf from a seeded
-# random source (make mutants-draw, and make mutants-draw-lines for M32 on,
-# from the new lines listed in dv/mutant_lines.txt) and are run by make mutants.
+# random source and are run by make mutants. make mutants-draw drew M01 to
+# M31 across the units. make mutants-draw-lines drew M32 to M43 from the new
+# lines listed in dv/mutant_lines.txt, and all twelve fell in
+# tce_ingest_detect.sv, which holds most of those lines. make
+# mutants-draw-groups then drew M44 on from the same lines with a stated count
+# per file (tce_seq, tce_ingest_detect_near and the power sums of tce_ingest),
+# so that each of these files has rows of its own.
 # test names the runs that must catch the fault, as scripts/run_tests.py
 # selections separated by spaces (tb_xform, tb_top/default/<case>), or make
 # equiv for a row that is proved equivalent with eqy (formal/eqy/tce_mut_<id>.eqy).
@@ -218,6 +223,64 @@ def line_ranges(name):
     return ranges
 
 
+def shuffled(keys, count, source, what):
+    """count of the keys, drawn by shuf from the seeded source."""
+    if count <= 0:
+        return []
+    if len(keys) < count:
+        print(f"mutants draw: only {len(keys)} {what} lines for {count} rows")
+    if not keys:
+        return []
+    with tempfile.NamedTemporaryFile("w", suffix=".txt", delete=False) as listing:
+        listing.write("\n".join(keys) + "\n")
+    drawn = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}", listing.name],
+                           check=True, capture_output=True, text=True).stdout.split()
+    Path(listing.name).unlink()
+    return drawn
+
+
+def draw_groups(groups, ranges, rows, pool, source):
+    """(kind, key) picks that bring each file of groups up to its stated count of rows."""
+    wanted = []
+    for text in groups.split():
+        path, _, count = text.rpartition(":")
+        if not path or not count.isdigit():
+            raise SystemExit(f"mutants draw: cannot parse group {text}, expected file:count")
+        if not any(path in unit_files(ROOT, unit) for unit in UNITS):
+            raise SystemExit(f"mutants draw: group {path} is no unit's RTL file")
+        wanted.append((path, int(count)))
+
+    # Rows already on a group's lines count towards it, so a second run adds nothing
+    def inside(path, number):
+        return not ranges or any(path == file and first <= number <= last for file, first, last in ranges)
+
+    held = {path: [row for row in rows if row["file"] == path and inside(path, int(row["line"]))]
+            for path, _ in wanted}
+    needed = {path: max(0, count - len(held[path])) for path, count in wanted}
+    available = {(path, kind): [f"{path}:{number}" for _, file, number, entry_kind in pool
+                                if file == path and entry_kind == kind]
+                 for path, _ in wanted for kind in ("control", "data")}
+
+    # Half of the group rows go on control lines. Each file starts at half its own rows, within
+    # what its candidates allow, and the files then give or take control rows in the listed
+    # order until the total is half, because a file can have lines of one kind only.
+    total = sum(count for _, count in wanted)
+    control_target = total // 2 - sum(row["kind"] == "control" for path in held for row in held[path])
+    low = {path: max(0, needed[path] - len(available[(path, "data")])) for path in needed}
+    high = {path: min(needed[path], len(available[(path, "control")])) for path in needed}
+    control = {path: min(max(needed[path] // 2, low[path]), high[path]) for path in needed}
+    for path, _ in wanted:
+        gap = control_target - sum(control.values())
+        control[path] = min(max(control[path] + gap, low[path]), high[path])
+
+    picks = []
+    for path, _ in wanted:
+        for kind, count in (("control", control[path]), ("data", needed[path] - control[path])):
+            keys = available[(path, kind)]
+            picks += [(kind, key) for key in shuffled(keys, count, source, f"{path} {kind}")]
+    return picks
+
+
 def draw(args):
     table = table_path(args.table)
     rows = read_table(table)
@@ -238,6 +301,7 @@ def draw(args):
     pool = [entry for entry in candidates(ROOT) if (entry[1], entry[2]) not in taken]
 
     # A later draw can be held to the lines of new logic
+    ranges = []
     if args.lines:
         ranges = line_ranges(args.lines)
         known = {path for unit in UNITS for path in unit_files(ROOT, unit)}
@@ -255,24 +319,18 @@ def draw(args):
     source = work / "random-source"
     source.write_bytes(random.Random(args.seed).randbytes(1 << 20))
 
-    control_target = args.count // 2
-    needed = {
-        "control": max(0, control_target - sum(row["kind"] == "control" for row in rows)),
-        "data": max(0, args.count - control_target - sum(row["kind"] == "data" for row in rows)),
-    }
-    picks = []
-    for kind, count in needed.items():
-        keys = [f"{path}:{number}" for unit, path, number, entry_kind in pool if entry_kind == kind]
-        if count == 0:
-            continue
-        if len(keys) < count:
-            print(f"mutants draw: only {len(keys)} {kind} lines for {count} rows")
-        with tempfile.NamedTemporaryFile("w", suffix=".txt", delete=False) as listing:
-            listing.write("\n".join(keys) + "\n")
-        drawn = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}", listing.name],
-                               check=True, capture_output=True, text=True).stdout.split()
-        Path(listing.name).unlink()
-        picks += [(kind, key) for key in drawn]
+    if args.groups:
+        picks = draw_groups(args.groups, ranges, rows, pool, source)
+    else:
+        control_target = args.count // 2
+        needed = {
+            "control": max(0, control_target - sum(row["kind"] == "control" for row in rows)),
+            "data": max(0, args.count - control_target - sum(row["kind"] == "data" for row in rows)),
+        }
+        picks = []
+        for kind, count in needed.items():
+            keys = [f"{path}:{number}" for unit, path, number, entry_kind in pool if entry_kind == kind]
+            picks += [(kind, key) for key in shuffled(keys, count, source, kind)]
 
     units = {(path, number): unit for unit, path, number, _ in pool}
     next_id = max([int(row["id"].lstrip("M")) for row in rows] + [0]) + 1
@@ -472,6 +530,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--lines", default="", help="draw only from the file:first-last ranges listed here")
+    draw_parser.add_argument("--groups", default="",
+                             help="space-separated file:count, rows per file instead of --count")
     run_parser = commands.add_parser("run", help="run the rows of the given units")
     run_parser.add_argument("--table", default="dv/mutants.tsv")
     run_parser.add_argument("--units", default="", help="space-separated unit names, all when empty")
