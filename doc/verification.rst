@@ -2517,48 +2517,6 @@ DETECT state and the noise credit got none in this draw.
      - killed (checks)
      - ``detect_corners``
 
-Because that draw left the DETECT state and the noise credit of
-``tce_seq``, the neighbour test in ``tce_ingest_detect_near.sv`` and the power
-sums of ``tce_ingest`` without a row, ``make mutants-draw-groups`` draws again
-from the same ranges with a stated count per file: four rows in
-``tce_seq.sv``, two in ``tce_ingest_detect_near.sv`` and two in
-``tce_ingest.sv`` (``MUTANT_GROUPS`` in the Makefile, seed 1). It runs shuf
-on the same seeded source once per file and kind. Half of the eight rows are
-on control lines. The ``tce_seq`` ranges hold control lines only, so its four
-rows are all control, and the other two files take data lines to keep the
-half. These are M44 to M51, added to the table before any run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Line
-     - Fault
-   * - M44
-     - ``tce_seq.sv`` 502, DETECT state exit
-     - condition inverted
-   * - M45
-     - ``tce_seq.sv`` 308, noise results owed
-     - ``-`` to ``+``
-   * - M46
-     - ``tce_seq.sv`` 598, flagged count clear in INIT
-     - ``==`` to ``!=``
-   * - M47
-     - ``tce_seq.sv`` 564, ``o_detect_start``
-     - ``&&`` to ``||``
-   * - M48
-     - ``tce_ingest_detect_near.sv`` 90, window tag
-     - ``&&`` to ``||``
-   * - M49
-     - ``tce_ingest_detect_near.sv`` 116, neighbour sum
-     - index ``[0]`` to ``[1]``
-   * - M50
-     - ``tce_ingest.sv`` 779, power of a beat's two tones
-     - index ``[1]`` to ``[0]``
-   * - M51
-     - ``tce_ingest.sv`` 777, Q power of a tone
-     - index ``[1]`` to ``[0]``
-
 Each killed row names the cheapest case that kills it, by the CPU time of
 each case on the unchanged tree, after a run of every default case on the
 row's copy. Because GAMMA resets to 12, the detector runs in nearly every
@@ -2592,6 +2550,81 @@ The twelve rows ran in 5 min 1 s at ``JOBS`` = 2 against every default case,
 of which 136 s built and ran the cases on the unchanged tree, and again in
 2 min 11 s one at a time against their named cases. Each copy built in 10 to
 64 s.
+
+Because the draw of M32 to M43 left the DETECT state and the noise credit of
+``tce_seq``, the neighbour test in ``tce_ingest_detect_near.sv`` and the power
+sums of ``tce_ingest`` without a row, ``make mutants-draw-groups`` draws again
+from the same ranges with a stated count per file: four rows in
+``tce_seq.sv``, two in ``tce_ingest_detect_near.sv`` and two in
+``tce_ingest.sv`` (``MUTANT_GROUPS`` in the Makefile, seed 1). It runs shuf
+on the same seeded source once per file and kind. Half of the eight rows are
+on control lines. The ``tce_seq`` ranges hold control lines only, so its four
+rows are all control, and the other two files take data lines to keep the
+half. These are M44 to M51, added to the table before any run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Result
+     - Test
+   * - M44
+     - ``tce_seq.sv`` 502, DETECT state exit
+     - condition inverted
+     - killed (assertion)
+     - ``drain_under_stall``
+   * - M45
+     - ``tce_seq.sv`` 308, noise results owed
+     - ``-`` to ``+``
+     - killed (assertion)
+     - ``drain_under_stall``
+   * - M46
+     - ``tce_seq.sv`` 598, flagged count clear in INIT
+     - ``==`` to ``!=``
+     - killed (assertion)
+     - ``detect_flags_empty_antenna``
+   * - M47
+     - ``tce_seq.sv`` 564, ``o_detect_start``
+     - ``&&`` to ``||``
+     - killed (assertion)
+     - ``abort_free_edges``
+   * - M48
+     - ``tce_ingest_detect_near.sv`` 90, window tag
+     - ``&&`` to ``||``
+     - killed (assertion)
+     - ``drain_under_stall``
+   * - M49
+     - ``tce_ingest_detect_near.sv`` 116, neighbour sum
+     - index ``[0]`` to ``[1]``
+     - killed (checks)
+     - ``detect_equal_taps``
+   * - M50
+     - ``tce_ingest.sv`` 779, power of a beat's two tones
+     - index ``[1]`` to ``[0]``
+     - killed (checks)
+     - ``detect_limits_symbols``
+   * - M51
+     - ``tce_ingest.sv`` 777, Q power of a tone
+     - index ``[1]`` to ``[0]``
+     - killed (checks)
+     - ``detect_limits_symbols``
+
+All eight are killed, and each names its cheapest failing case by the same
+rule as M32 to M43. The four ``tce_seq`` rows and M48 fail only on
+assertions (the DETECT handshake in ``tce_top``, the noise count, the flagged
+counts and the detector's test words), in 28 to 108 of the 108 default
+cases, so a short drain or register case is the cheapest. The data rows are
+caught by few cases. M49 fails six detector cases and
+``noise_credit_stalls``, M50 four detector cases and M51 three, and
+``detect_corners`` and ``detect_random_decisions`` catch all three rows.
+
+The eight rows ran in 3 min 55 s at ``JOBS`` = 2 against every default case,
+each row stopping at its first failure, of which 173 s built and ran the
+cases on the unchanged tree. Against their named cases they ran again in 46 s,
+with the unchanged tree's builds already in place. Each copy built in 10 to
+15 s.
 
 Netlist checks
 --------------
