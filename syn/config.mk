@@ -82,7 +82,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
+# Macros 16 um apart, with only 2 um next to each blocked for standard
+# cells. The RAM clock pins sit at a macro corner. With halos of 2 um the
+# macro placer packed them against the die edge and into channels of 4 um
+# that its blockages closed, so clock tree synthesis had to drive some
+# tce_mem macros over 100 to 200 um of unbuffered wire, up to 500 ps after
+# the registers. The flow sets MACRO_BLOCKAGE_HALO but does not apply it,
+# so a hook does.
+export MACRO_PLACE_HALO = 8 8
+export MACRO_BLOCKAGE_HALO = 2
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_blockages.tcl
 
 # Pins on every track, because a unit laid out alone has far more ports than
 # a small die has pin slots at the default spacing of two tracks
@@ -92,6 +101,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # address path of the delay-feedback run from a repaired slack to -3.8 ps at
 # BC. The hold check itself stays at zero.
 export HOLD_SLACK_MARGIN = 20
+
+# Port delays counted from the clock tree once it is built
+export PRE_CTS_TCL = $(SYN_DIR)/cts_ports.tcl
 
 # Slack per corner and unrouted nets
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
