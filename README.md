@@ -200,6 +200,21 @@ corner (WC) and hold at the fast corner (BC). There are no timing
 exceptions and no multicycle paths. A wrapper is flattened in synthesis, and
 the other runs keep the hierarchy.
 
+The port delays count from the clock source until the clock tree is built.
+From then on the CTS stage counts them from the clock arrival at the unit's
+own sinks, input delays from the sink that the clock reaches first and
+output delays from the sink that it reaches last. In the block the
+registers that drive and sample a unit's ports sit on the same tree, and
+counting from the source would leave out its insertion delay, which is 600
+to 1,050 ps at BC in `tce_mem`. This way the hold checks on both sides of a
+port cover the whole spread of the tree. The setup checks on ports are
+optimistic by up to that spread (430 ps at BC and 490 ps at WC in
+`tce_mem`). Counted from the source, input setup was optimistic and output
+setup pessimistic by the whole insertion delay. Macros are
+placed 16 um apart, and only the 2 um next to each macro is closed to
+standard cells, so the channels between macros can hold the clock buffers
+of the RAM clock pins.
+
 | Unit | Cells (`make synth UNIT=...`) | Runs of `make pnr UNIT=...`, cells | Left out of the runs |
 | --- | --- | --- | --- |
 | tce_ingest | 222,518, of which `tce_ingest_detect` 94,351 and its `tce_ingest_detect_near` 49,930 | `tce_ingest_ls` 28,667, `tce_layout_ingest` 38,889, `tce_layout_detect` 25,834, `tce_layout_near` 28,708 | antennas 1 to 3 of the beat rotation, gathering, saturation checks and sample powers, lanes 0 to 6 of the detector's scan front end (squares, tone powers and censor products) and of its Ptone * Nkept products, and antennas 1 to 3 of the detector's neighbour windows |
@@ -318,6 +333,14 @@ The detailed routing of `tce_layout_interp` was stopped once, by hand, an
 hour into its first attempt, and the run was taken up again from its global
 routing. Its wall time counts the second attempt only.
 
+Every row above was routed before revision c8108d4 of `syn/config.mk` and
+`syn/constraint.sdc`, that is with the port delays counted from the clock
+source and with 2 um macro halos. The last flow change before that was the
+hold margin of revision 127221d, described below. The new port reference
+moves the slack of every path that starts or ends at a port, so each figure
+above may move when its run is repeated. The macro spacing changes the
+floorplans of `tce_layout_sdf` and `tce_xform_reorder` and no other row.
+
 The hold repair margin of `syn/config.mk` (20 ps) was added before the
 `tce_layout_sdf` and `tce_out` rows and after the others were routed. The
 first run of `tce_layout_sdf` routed with no DRC violation and +1,098.8 ps of setup slack, but one hold path from
@@ -329,7 +352,7 @@ one a run had reached when the figures above were written.
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair at BC stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros |
+| `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps at WC and -879.6 ps at BC before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros. Second attempt, at revision c8108d4: clock tree synthesis passed, with hold WNS -216.7 ps on 3,516 endpoints before repair and +20.0 ps after 900 hold buffers, and setup WNS +1,065.8 ps at WC after the stage. Global routing under way |
 | `tce_csr` | 37,708 | not started |
 | `tce_layout_ingest` | 38,889 | not started |
 
@@ -377,18 +400,27 @@ feature or check not yet built.
   others are listed in the Layout section. Release 1.0, which the `VERSION`
   register and `sw/tce_regs.h` already give, needs every one of them routed
   with no negative slack, no DRC violation and no unrouted net.
-- The first layout attempt of `tce_mem` fails its hold repair. From the
-  hold figures and the macros' 50 ps hold time, we infer that the macros'
-  clock arrives about a nanosecond after the clock source once the tree
-  spans the 25 macros (the run's clock latency report was not read), while the data and address pins of the slot and
-  excision macros are fed from input ports whose minimum delay (5% of the
-  period) is counted from the source. Hold at BC is then -1,088.2 ps on
-  5,951 paths, and the repair stops at its buffer limit. In the block these
-  pins are driven by registers of other units on the same clock tree, so the
-  port constraint, not the RTL, sets the figure. The fix (a floorplan that
-  shortens the macro clock, a port minimum delay that counts the clock
-  latency of the driving units with its reason written, or registers in
-  front of the macros) is not chosen yet.
+- The first layout attempt of `tce_mem` failed its hold repair, and the
+  clock reports of that placement show two faults behind the -1,088.2 ps
+  (WC) of the ports into the slot and excision macros. First, the whole
+  tree has an insertion delay of 600 to 910 ps at the registers at BC (850
+  to 1,200 ps at WC), and the port delays were counted from the clock
+  source, so every path from an input port lost that delay. The registers
+  that drive these pins in the block sit on the same tree, so this part
+  came from the constraint. Second, the macros' clock reached them at 530
+  to 1,110 ps at BC, up to 515 ps after the earliest register and 200 ps
+  after the latest. The macro placer had left the RAM clock pins against
+  the die edge and in 4 um channels closed to standard cells, and the macro
+  tree drove four macros from one buffer up to 190 um away (366 ps of wire
+  and an 871 ps slew at BC into `g_slot[2]`). That skew would be the same
+  in a layout of the whole block, and a path from one of the unit's own
+  registers to a macro already failed hold by 200 ps at BC. The second
+  attempt counts the port delays from the tree and spaces the macros (see
+  the Layout section). Its macro clock arrives at 590 to 810 ps at BC,
+  inside the registers' 610 to 1,050 ps, and its hold repair needed 900
+  buffers. Its register tree is wider than in the first placement (a
+  spread of 406 ps at BC against 287 ps), which is left as it is. The
+  second attempt has not finished routing (Layout section).
 - The jammed-tone detector is 144,281 of the 222,518 cells of `tce_ingest`
   (`make synth UNIT=tce_ingest`), most of it the 64 squares and the per-tone
   products of the scan front end, and it raises the block by about a fifth.
