@@ -87,7 +87,7 @@ export PLACE_DENSITY ?= 0.55
 # macro placer packed them against the die edge and into channels of 4 um
 # that its blockages closed, so clock tree synthesis had to drive some
 # tce_mem macros over 100 to 200 um of unbuffered wire, up to 500 ps after
-# the registers. The flow sets MACRO_BLOCKAGE_HALO but does not apply it,
+# the registers. The flow reads MACRO_BLOCKAGE_HALO but does not apply it,
 # so a hook does.
 export MACRO_PLACE_HALO = 8 8
 export MACRO_BLOCKAGE_HALO = 2
