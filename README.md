@@ -332,6 +332,7 @@ time is the sum of its steps, on a machine shared with other jobs.
 | `tce_refill_forward` | 1,938 | 488 | 37.0% | 1692.3 / 0.0 | 29.2 / 0.0 | 0 | 0 | 1.7 GB | 51 min |
 | `tce_refill_jobs` | 1,059 | 193 | 35.6% | 1696.6 / 0.0 | 50.8 / 0.0 | 0 | 0 | 1.3 GB | 32 min |
 | `tce_refill_reader` | 546 | 90 | 35.0% | 1883.6 / 0.0 | 44.2 / 0.0 | 0 | 0 | 1.2 GB | 6 min |
+| `tce_csr` | 37,575 | 5,759 | 32.7% | 1004.1 / 0.0 | 41.8 / 0.0 | 0 | 0 | 13.7 GB | 97 min |
 
 The detailed routing of `tce_layout_interp` was stopped once, by hand, an
 hour into its first attempt, and the run was taken up again from its global
@@ -357,7 +358,6 @@ one a run had reached when the figures above were written.
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
 | `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps at WC and -879.6 ps at BC before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros. Second attempt, at revision c8108d4: clock tree synthesis passed, with hold WNS -216.7 ps on 3,516 endpoints before repair and +20.0 ps after 900 hold buffers, and setup WNS +1,065.8 ps at WC after the stage. Global routing under way |
-| `tce_csr` | 37,708 | not started |
 | `tce_layout_ingest` | 38,889 | not started |
 
 What `make pnr` does not cover:
