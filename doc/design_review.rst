@@ -514,3 +514,65 @@ rows follow.
      - The sums are updated from the record stage with the same kill as the
        rest of the record.
      - ``detect_random``, ``truncate_one_bank``
+
+Reading before release
+----------------------
+
+A reading of the RTL, testbench, constraints and tables that had landed
+since the last review found three faults in how the block was signed off,
+not in what it computes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The first layout run of ``tce_mem`` ended with hold at -1,088.2 ps
+       (WC) on 5,951 paths from input ports to the slot and excision
+       macros, and hold repair stopped after 10,014 buffers. The clock
+       reports of that placement show two faults. Every sink of the tree
+       sat 600 to 910 ps after the clock source at BC while the port
+       delays were counted from the source, and the macro clock pins,
+       packed against the die edge in channels of 4 um, were reached up to
+       515 ps after the earliest register, enough to fail hold by 200 ps on
+       a path from the unit's own register to a macro.
+     - high
+     - Port delays are counted from the clock arrival at the unit's own
+       sinks once the tree is built (inputs from the earliest, outputs from
+       the latest), with the 5% and 30% figures kept. Macros are spaced by
+       8 um halos with only 2 um closed to standard cells, so the clock
+       buffers of the RAM pins sit in the channels. Both hold for every
+       layout run.
+     - ``make pnr UNIT=tce_mem``
+   * - S2
+     - Each layout run lets the logic on its side of a port take 70% of
+       the period, so a path between two units could need 140% and the
+       unit runs did not add up to a timed block. The path from the active
+       configuration of ``tce_ingest`` through ``tce_ingest_cover`` to the
+       cause counters of ``tce_csr`` runs through logic on both sides.
+     - medium
+     - ``make boundary`` splits the worst path through every net between
+       two units of the whole-block netlist at the unit pins and fails
+       when both halves exceed 625 ps (30% of the period less a tenth for
+       the wire). No pair fails on the current RTL, so no register was
+       added. The closest are ``o_pkt_done`` into ``tce_csr`` (989.3 and
+       618.4 ps) and the cause outputs of ``tce_ingest`` (up to 803.0 and
+       596.9 ps).
+     - ``make boundary``
+   * - S3
+     - The mutant table was drawn before the jammed-tone detector, the
+       DETECT state, the noise credit, the power sums and ``CFG3.GAMMA``
+       existed, so about a fifth of the block's cells had no planted fault.
+     - medium
+     - Twenty rows were drawn from those lines only, twelve over all of
+       them and eight per file for the sequencer, the neighbour test and
+       the power sums, which the first draw missed. Eighteen are killed by
+       named cases. M32 and M36 change only writes that the second scan
+       never reads, and both stay in the table as waived survivors because
+       their eqy proofs did not close.
+     - ``make mutants``
