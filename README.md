@@ -307,7 +307,23 @@ corner, on a router DRC violation and on an unrouted net.
 
 These are the routed runs, each row as `syn/report.py` prints it after
 `make pnr UNIT=...`. Peak memory is that of the flow's largest step and wall
-time is the sum of its steps, on a machine shared with other jobs.
+time is the sum of its steps, on a machine shared with other jobs. The
+first table holds the runs routed with the current `syn/config.mk` and
+`syn/constraint.sdc` (revision c8108d4, port delays counted from the clock
+tree and macros spaced for the clock buffers). Each of them had routed
+clean before that revision too, and its earlier figures are in the second
+table.
+
+| `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tce_refill_reader` | 546 | 90 | 35.0% | 1788.3 / 0.0 | 44.2 / 0.0 | 0 | 0 | 1.2 GB | 4 min |
+| `tce_refill_jobs` | 1,059 | 193 | 35.6% | 1682.7 / 0.0 | 50.8 / 0.0 | 0 | 0 | 1.3 GB | 5 min |
+| `tce_refill_threshold` | 3,907 | 520 | 31.3% | 975.4 / 0.0 | 50.4 / 0.0 | 0 | 0 | 2.0 GB | 11 min |
+| `tce_refill_forward` | 1,938 | 469 | 35.6% | 1548.2 / 0.0 | 29.2 / 0.0 | 0 | 0 | 1.7 GB | 9 min |
+
+These runs were routed before revision c8108d4, with the port delays
+counted from the clock source and 2 um macro halos. They must be run again
+at the current revision before a release.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -338,12 +354,10 @@ The detailed routing of `tce_layout_interp` was stopped once, by hand, an
 hour into its first attempt, and the run was taken up again from its global
 routing. Its wall time counts the second attempt only.
 
-Every row above was routed before revision c8108d4 of `syn/config.mk` and
-`syn/constraint.sdc`, that is with the port delays counted from the clock
-source and with 2 um macro halos. The last flow change before that was the
-hold margin of revision 127221d, described below. The new port reference
-moves the slack of every path that starts or ends at a port, so each figure
-above may move when its run is repeated. The macro spacing changes the
+The last flow change before revision c8108d4 was the hold margin of
+revision 127221d, described below. The new port reference moves the slack
+of every path that starts or ends at a port, so each figure of the second
+table may move when its run is repeated. The macro spacing changes the
 floorplans of `tce_layout_sdf` and `tce_xform_reorder` and no other row.
 
 The hold repair margin of `syn/config.mk` (20 ps) was added before the
