@@ -441,10 +441,14 @@ and a loading half of 618.4 ps.
 Each line is a missed target, a failing test kept in the suite, or a
 feature or check not yet built.
 
-- Layout (`make pnr`) has routed 21 of its 24 runs on the current RTL. The
-  others are listed in the Layout section. Release 1.0, which the `VERSION`
-  register and `sw/tce_regs.h` already give, needs every one of them routed
-  with no negative slack, no DRC violation and no unrouted net.
+- Layout (`make pnr`) has not routed every run at the current revision of
+  `syn/config.mk` and `syn/constraint.sdc`. The port delays now count from
+  the clock tree and the macros are spaced for its buffers, and the runs
+  routed before that change must be repeated. The Layout section lists
+  which runs are routed at which revision and which have not finished.
+  Release 1.0, which the `VERSION` register and `sw/tce_regs.h` already
+  give, needs every run routed at one revision with no negative slack, no
+  DRC violation and no unrouted net.
 - The first layout attempt of `tce_mem` failed its hold repair, and the
   clock reports of that placement show two faults behind the -1,088.2 ps
   (WC) of the ports into the slot and excision macros. First, the whole
