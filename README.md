@@ -90,10 +90,13 @@ Other targets:
 ### CI time
 
 CI aims at half an hour and must end well within 120 minutes on two cores.
-The last full run of `.ci/run`, with an empty HOME and build folder, 58
-formal runs (57 proofs and the bounded engine run), 30 mutant rows and 223
-test runs (223 passed, 0 failed), took 14 min 43 s at `JOBS=2` on an 8-core
-machine that was running two layout runs at the same time:
+The last full run of `.ci/run`, in a fresh clone with an empty HOME, ran 58
+formal runs (57 proofs and the bounded engine run), 50 mutant rows (47
+killed, M23 proved equivalent, M32 and M36 waived) and 240 test runs (240
+passed, 0 failed) in 24 min 48 s at `JOBS=2`, on an 8-core machine that was
+routing a 16 GB layout at the same time. Its step times were not recorded.
+The table gives them for the run before it, which had 30 mutant rows and
+223 test runs and took 14 min 43 s beside two layout runs:
 
 | Step | Wall time | Make target |
 | --- | --- | --- |
@@ -116,10 +119,6 @@ rows built in 3 to 48 s (9 s in the middle), the longest being M16 and M29,
 whose faults reach most of the model, and the eqy proof of M23 took 33 s.
 The rows run two at a time with one job each, since verilation and linking
 use one core.
-
-The 20 rows drawn after that run (M32 to M51) have been run on their own
-("Planted faults" in the verification document) but not yet in a full run of
-`.ci/run`, so the mutant step will now take longer than shown.
 
 ### Netlist checks
 
