@@ -1153,7 +1153,7 @@ Results
 ~~~~~~~
 
 These figures were measured by ``make test`` and ``make coverage-report``
-(the two steps of ``make coverage``) in the last ``.ci/run``, over 223 runs,
+(the two steps of ``make coverage``) in the last ``.ci/run``, over 240 runs,
 all of them passing.
 
 .. list-table::
