@@ -352,7 +352,7 @@ one a run had reached when the figures above were written.
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps at WC and -879.6 ps at BC before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros. Second attempt, at revision c8108d4: clock tree synthesis passed, with hold WNS -216.7 ps on 3,516 endpoints before repair and +20.0 ps after 900 hold buffers, and setup WNS +1,065.8 ps at WC after the stage. Global routing finished with no overflow and 7 more hold buffers, and detailed routing is under way |
+| `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps at WC and -879.6 ps at BC before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros. Second attempt, at revision c8108d4: clock tree synthesis passed, with hold WNS -216.7 ps on 3,516 endpoints before repair and +20.0 ps after 900 hold buffers, and setup WNS +1,065.8 ps at WC after the stage. Global routing finished with no overflow and 7 more hold buffers, and detailed routing is under way, its first pass 60% done with 6,967 violations open and 17.7 GB in use |
 | `tce_csr` | 37,708 | not started |
 | `tce_layout_ingest` | 38,889 | not started |
 
