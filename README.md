@@ -469,6 +469,14 @@ feature or check not yet built.
   buffers. Its register tree is wider than in the first placement (a
   spread of 406 ps at BC against 287 ps), which is left as it is. The
   second attempt has not finished routing (Layout section).
+- Since the port delays count from the clock tree, inputs from the
+  earliest sink and outputs from the latest, hold on a unit's ports is
+  checked against the whole spread of its tree, but setup on them is
+  optimistic by up to that spread (490 ps at WC in `tce_mem`). A
+  neighbouring unit's register late in the tree that drives an input, or
+  early in the tree that samples an output, would see less setup slack
+  than a layout run reports. `make boundary` bounds the logic on both
+  sides of such a path at synthesis, not after layout.
 - The jammed-tone detector is 144,281 of the 222,518 cells of `tce_ingest`
   (`make synth UNIT=tce_ingest`), most of it the 64 squares and the per-tone
   products of the scan front end, and it raises the block by about a fifth.
