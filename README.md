@@ -154,6 +154,7 @@ requirements' own figures.
 | Largest count of inverse blocks waiting for their noise result in simulation, limit 9 | at most 9 | 4 (4x4, N = 64), 1 at N = 512 | `make test` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 826,770 cells, 51 macros, worst setup slack +1,046.7 ps before placement, from the PROCESS bank select to the near GAMMA product of the detector's neighbour test | `make synth` |
+| Paths between units on the whole-block netlist, slow corner, no wires | on every path one half within 625 ps (30% of the period less 10% for the wire) | met: 0 of 15,190 driver and loader pairs fail, 3,295 untimed (unused inputs and constant bits); closest `o_pkt_done` into `tce_csr`, 989.3 and 618.4 ps | `make boundary` |
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 222,518 cells, of which the detector 144,281 (94,351 and its neighbour test 49,930), worst setup slack +201.6 ps before placement, from the PROCESS bank select to the near GAMMA product | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (reset check) |
