@@ -371,7 +371,7 @@ one a run had reached when the figures above were written.
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps at WC and -879.6 ps at BC before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros. Second attempt, at revision c8108d4: clock tree synthesis passed, with hold WNS -216.7 ps on 3,516 endpoints before repair and +20.0 ps after 900 hold buffers, and setup WNS +1,065.8 ps at WC after the stage. Global routing finished with no overflow and 7 more hold buffers. Detailed routing was stopped 70% into its first pass (7,249 violations open, 17.2 GB, 54 min at two threads) and started again from global routing at four threads |
+| `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps at WC and -879.6 ps at BC before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros. Second attempt, at revision c8108d4: clock tree synthesis passed, with hold WNS -216.7 ps on 3,516 endpoints before repair and +20.0 ps after 900 hold buffers, and setup WNS +1,065.8 ps at WC after the stage. Global routing finished with no overflow and 7 more hold buffers. Detailed routing was stopped 70% into its first pass (7,249 violations open, 17.2 GB, 54 min at two threads) and started again from global routing at eight threads, where its first pass ended with 12,584 violations at 19 GB after 27 min and its second pass was under way |
 | `tce_layout_ingest` | 38,889 | started at revision c8108d4 and stopped in global routing, to leave the machine's memory to `tce_mem` |
 
 What `make pnr` does not cover:
