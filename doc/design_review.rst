@@ -547,7 +547,8 @@ not in what it computes.
        the latest), with the 5% and 30% figures kept. Macros are spaced by
        8 um halos with only 2 um closed to standard cells, so the clock
        buffers of the RAM pins sit in the channels. Both hold for every
-       layout run.
+       layout run. The second attempt routed clean, with hold at +12.6 ps
+       at BC after 900 hold buffers.
      - ``make pnr UNIT=tce_mem``
    * - S2
      - Each layout run lets the logic on its side of a port take 70% of

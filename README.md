@@ -320,6 +320,13 @@ table.
 | `tce_refill_jobs` | 1,059 | 193 | 35.6% | 1682.7 / 0.0 | 50.8 / 0.0 | 0 | 0 | 1.3 GB | 5 min |
 | `tce_refill_threshold` | 3,907 | 520 | 31.3% | 975.4 / 0.0 | 50.4 / 0.0 | 0 | 0 | 2.0 GB | 11 min |
 | `tce_refill_forward` | 1,938 | 469 | 35.6% | 1548.2 / 0.0 | 29.2 / 0.0 | 0 | 0 | 1.7 GB | 9 min |
+| `tce_mem` | 25,856 and 25 macros | 63,150 | 31.4% | 1044.1 / 0.0 | 12.6 / 0.0 | 0 | 0 | 21.4 GB | 130 min |
+
+The `tce_mem` row is its second attempt, at eight threads in detailed
+routing. That step was stopped once and taken up again from global
+routing, and its wall time counts the last run. The first attempt, before
+revision c8108d4, failed hold repair in clock tree synthesis (known
+issues).
 
 These runs were routed before revision c8108d4, with the port delays
 counted from the clock source and 2 um macro halos. They must be run again
@@ -371,7 +378,6 @@ one a run had reached when the figures above were written.
 
 | `make pnr UNIT=...` | Cells | Reached |
 | --- | --- | --- |
-| `tce_mem` | 25,822 and 25 macros | first attempt failed in clock tree synthesis: hold repair stopped at its buffer limit after 10,014 buffers, with hold WNS -1,005.4 ps (-1,088.2 ps at WC and -879.6 ps at BC before repair) on 5,951 paths from input ports to the data and address pins of the slot and excision macros. Second attempt, at revision c8108d4: clock tree synthesis passed, with hold WNS -216.7 ps on 3,516 endpoints before repair and +20.0 ps after 900 hold buffers, and setup WNS +1,065.8 ps at WC after the stage. Global routing finished with no overflow and 7 more hold buffers. Detailed routing was stopped 70% into its first pass (7,249 violations open, 17.2 GB, 54 min at two threads) and started again from global routing at eight threads, where its first pass ended with 12,584 violations at 19 GB after 27 min and its second pass was under way |
 | `tce_layout_ingest` | 38,889 | started at revision c8108d4 and stopped in global routing, to leave the machine's memory to `tce_mem` |
 
 What `make pnr` does not cover:
@@ -469,7 +475,9 @@ feature or check not yet built.
   inside the registers' 610 to 1,050 ps, and its hold repair needed 900
   buffers. Its register tree is wider than in the first placement (a
   spread of 406 ps at BC against 287 ps), which is left as it is. The
-  second attempt has not finished routing (Layout section).
+  second attempt routed clean (Layout section), with hold at +12.6 ps at
+  BC and a peak of 21.4 GB in detailed routing, so it must run alone on a
+  24 GB machine.
 - Since the port delays count from the clock tree, inputs from the
   earliest sink and outputs from the latest, hold on a unit's ports is
   checked against the whole spread of its tree, but setup on them is
