@@ -1,11 +1,11 @@
 Tundra-CE design
 ================
 
-This page describes how the block is built: its units, what passes between
-them, the memories and the timing rules that the units rely on. What is seen
-at the ports, and the arithmetic, are in "Tundra-CE interface specification".
-The unit ports are fixed in the RTL, and the shared types
-are in ``tce_pkg``.
+The block is eight units that pass every link's iterations through one
+shared transform engine (``tce_xform``), with SRAM macros for the raw
+training, the work slots and the estimates. What is seen at the ports, and
+the arithmetic, are in "Tundra-CE interface specification". The unit ports
+are fixed in the RTL, and the shared types are in ``tce_pkg``.
 
 Units
 -----
@@ -187,7 +187,10 @@ Nkept, GAMMA * Pkept and the live bit of each antenna come in from the first
 scan's stages, which stay in ``tce_ingest_detect`` with the request
 sequencer, the front end, the rows, the flag file and the per-antenna
 results. The boundary lets the neighbour sums of all eight lanes be laid out
-in one run (README, "Layout").
+in one run (README, "Layout"). It costs about 560 cells and 113 ps of slack
+before placement. With it the detector is 144,281 cells and its worst setup
+slack +201.6 ps, against 143,720 cells and +314.8 ps for the same logic in
+one module (``make synth UNIT=tce_ingest``).
 
 The scans issue Nrx N/8 + Nrx (N/8 + 2) requests from the cycle after
 ``detect_start``, and the done pulse comes exactly Nrx (2 N/8 + 2) + 14
@@ -261,7 +264,8 @@ signal level of the last inverse transform, and an excision job carries it in
 A job is accepted by the valid and ready handshake of its channel. Refill
 sends blocks to the engine in the order their jobs were accepted, the LS
 channel's first when both are accepted in one cycle, and never overlaps two
-blocks. It should prefetch, so that a block can follow the
+blocks. It launches each block's reads exactly the feed latency ahead of
+the block's span on the engine input, so that a block can follow the
 previous one with no gap. An excision pass can run while a forward feed
 runs, because they share neither the LS port nor a slot.
 
@@ -313,8 +317,9 @@ keeps a noise credit. It counts each inverse job from the cycle it offers it
 to refill until the job's noise result returns, and it offers no inverse job
 while 9 are owed. At most 9 blocks can then wait in tapdet, which the queue
 and the divider hold. The count includes blocks still in refill and the
-engine, so it does reach 9 in ordinary packets at N = 64. In the test cases
-the hold moved no engine block and changed no cycle count.
+engine, so it does reach 9 in ordinary packets at N = 64. In the cases that
+existed before the credit, the hold moved no engine block and changed no
+cycle count.
 
 When every link is done and every final noise is in, seq starts tapdet's
 antenna noise step, stores the results in the bank's record and pulses
@@ -343,3 +348,28 @@ At 320 MHz the period is 3.125 ns. A 16 x 16 multiply or a 32-bit add fills a
 stage. Macro outputs are registered before use. No stage holds an adder
 tree, a barrel shifter and a compare together. Every general twiddle multiply
 in the engine has a register before and after it.
+
+Clock tree at the macros
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RAM clock pins sit at a macro corner, so the macro placement decides how
+far the clock tree must reach them. The first layout attempt of ``tce_mem``
+had 2 um halos, and the macro placer left the clock pins against the die
+edge and in 4 um channels closed to standard cells. The tree then drove
+four macros from one buffer up to 190 um away (366 ps of wire and an 871 ps
+slew at BC into ``g_slot[2]``). The macro clock arrived at 530 to 1,110 ps
+at BC, up to 515 ps after the earliest register and 200 ps after the
+latest, while the registers saw 600 to 910 ps at BC (850 to 1,200 ps at
+WC). A path from one of the unit's own registers to a macro failed hold by
+200 ps at BC, and a layout of the whole block would show the same skew. The
+port delays of that run also counted from the clock source, so every path
+from an input port lost the registers' insertion delay, and hold on the
+ports into the slot and excision macros ended at -1,088.2 ps (WC).
+
+The second attempt spaces the macros 16 um apart with only the 2 um next to
+each closed, so the clock buffers of the RAM pins sit in the channels. Its
+macro clock arrives at 590 to 810 ps at BC, inside the registers' 610 to
+1,050 ps, and hold repair needed 900 buffers. Its register tree spreads
+over 406 ps at BC, against 287 ps in the first placement, which is left as
+it is. It routed clean with hold at +12.6 ps at BC (``make pnr
+UNIT=tce_mem``).

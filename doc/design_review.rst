@@ -4,10 +4,10 @@ Design review
 The plan was reviewed against the requirements before design work started,
 by working concrete cases through it. A second reading of the plan added six
 cases, the model and acceptance runs added three more, and a reading of the
-sequencer one. The last section is the review of a change of the
-architecture, the jammed-tone detector, which was then built. Each row gives
-the failing case, its severity, the fix (or the reason for none) and the test
-or run that covers it. Test names are case files in ``dv/tests/cases`` run by
+sequencer one. The jammed-tone detector was reviewed as a change of the
+architecture before it was built, and a reading before release checked how
+the block was signed off. Each row gives the failing case, its severity, the
+fix (or the reason for none) and the test or run that covers it. Test names are case files in ``dv/tests/cases`` run by
 ``make test``, the unit testbenches ``tb_xform`` and ``tb_tapdet``, or the
 named make target. A figure in a failing case was worked out by the reviewers
 on the plan, or measured on the model or the RTL of its time, and no make
@@ -353,7 +353,8 @@ names a make target, the figure beside it is the one that target gives.
      - A new ``VERSION``, and a disable bit whose zero keeps the detector on
        or a rule that every ``CFG2`` write carries ``GAMMA``. As built,
        ``GAMMA`` is in a register of its own, ``CFG3``, whose reset value
-       keeps the detector on, and ``VERSION`` reads 0x00010001.
+       keeps the detector on. The detector and ``CFG3`` are part of the
+       first release, so ``VERSION`` reads 0x00010000 (1.0).
      - ``registers_reset_values``, ``detect_registers`` and
        ``detect_legacy_cfg2``
    * - D5
@@ -531,7 +532,7 @@ not in what it computes.
      - Severity
      - Fix
      - Covered by
-   * - S1
+   * - P1
      - The first layout run of ``tce_mem`` ended with hold at -1,088.2 ps
        (WC) on 5,951 paths from input ports to the slot and excision
        macros, and hold repair stopped after 10,014 buffers. The clock
@@ -550,7 +551,7 @@ not in what it computes.
        layout run. The second attempt routed clean, with hold at +12.6 ps
        at BC after 900 hold buffers.
      - ``make pnr UNIT=tce_mem``
-   * - S2
+   * - P2
      - Each layout run lets the logic on its side of a port take 70% of
        the period, so a path between two units could need 140% and the
        unit runs did not add up to a timed block. The path from the active
@@ -565,7 +566,7 @@ not in what it computes.
        618.4 ps) and the cause outputs of ``tce_ingest`` (up to 803.0 and
        596.9 ps).
      - ``make boundary``
-   * - S3
+   * - P3
      - The mutant table was drawn before the jammed-tone detector, the
        DETECT state, the noise credit, the power sums and ``CFG3.GAMMA``
        existed, so about a fifth of the block's cells had no planted fault.

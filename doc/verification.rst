@@ -68,7 +68,9 @@ of the reset that has not left whole, and a packet cut part way is discarded
 too. An optional packet that left whole before the reset is compared like any
 other. A required packet is never dropped, so one still missing at the reset
 is a failure, and so is a received packet that differs from the next one in
-the queue.
+the queue. No case reaches the match of an optional packet that left whole,
+because the generator refuses a reset while the oldest packet may have
+left, and no case triggers the failure for a missing required packet.
 
 The model lets a finished packet leave at the next ``WAITOUT``, so the
 generator also keeps track of when the packet could really have left. Its
@@ -107,6 +109,13 @@ self-test of the model generates a small case of each refused kind and
 checks the refusal, and one of each safe form (sink stopped before the
 packet, a step right after the last beat, everything waited out) and checks
 that it generates.
+
+With one packet out, a case with ``at_release`` relies on the block's own
+processing time. In ``release_claim_one_bank`` the header-only packet E has
+six output beats, and the 19 register writes before the release give the
+sink 38 edges, so the case passes only because the block takes longer than
+that to process E. ``release_claim_header_only`` runs the same release with
+the writes before E.
 
 Two script commands tie an input beat to one edge. ``APBWSYNC`` starts an APB
 write so that it completes a given number of edges before the handshake of
@@ -156,7 +165,11 @@ TUSER and TLAST through the reset. ``a_in_ready_reset`` and
 ``a_in_release`` check TREADY low after every reset edge and at the first
 edge sampled high in every case. The model drops the lost beat and takes
 the held one after the reset as any other beat. Any other command between
-``RESETHOLD`` and its beats fails the case.
+``RESETHOLD`` and its beats fails the case. A start of packet held this way
+starts a packet at the reset configuration, whose tone map is empty, so the
+output shows the held beat's samples only through the header's saturated
+and erased counts. The generator and the testbench refuse a held beat
+whose reset also meets an APB write.
 
 A failing check names the line of ``script.txt`` that was running.
 
@@ -465,7 +478,9 @@ exercise.
        header carries the held beat's saturated and erased samples, and a
        held beat of the first symbol, the second symbol and the TLAST beat
        of a packet cut by the reset counts as stray, with no cause and no
-       claim. ``reset_cut_same_header`` is a known issue (see "Seed sweep")
+       claim. ``reset_cut_same_header`` matches a required packet whose
+       header beat 0 equals that of a packet cut by the reset (see "Seed
+       sweep")
    * - Random traffic
      - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``,
        ``random_mix``, ``random_mix_no_excision``, ``random_mix_one_bank``,
@@ -676,7 +691,7 @@ stimulus stops giving the flags it was written for fails at generation.
        antenna 2 alone, with ``CNT_ERASED`` and ``CNT_EXCISED`` at zero
    * - ``detect_equal_taps``
      - eight equal taps at N = 64, one stream without noise and at 30 dB,
-       and two streams, no tone flagged; sixteen equal taps, four flagged
+       and two streams, no tone flagged, and sixteen equal taps, four flagged
    * - ``detect_gamma_zero``
      - ``GAMMA`` = 0 on jammed packets at N = 64 and 512 (counts zero,
        excision as before), and ``BETA`` = 0 with ``GAMMA`` = 12
@@ -847,6 +862,57 @@ Reads after ``WAITOUT`` start their setup phase at the edge of the last TLAST
 handshake or later, because the scoreboard counts the packet at that edge.
 The interface specification records the packet counters, DONE and LOW_CONF
 at that same edge, so these reads see them without a wait.
+
+Limits of the detector
+~~~~~~~~~~~~~~~~~~~~~~
+
+Two limits of the detector rule are measured on the model
+(``make model``).
+
+A clean channel of equal taps gathers its power in a main lobe, and when the
+lobe is wider than the neighbour test allows, 2 to 8 of its tones are
+flagged. This starts at 12 taps at N = 64 and at 32 taps at N = 512. The
+equal-tap table of ``make model MODEL_ARGS=--detector`` gives the NMSE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - NMSE at ``GAMMA`` = 0
+     - NMSE at the reset ``GAMMA``
+   * - 12 equal taps, N = 64
+     - -33.6 dB
+     - -0.1 dB
+   * - 64 equal taps, N = 512
+     - -40.2 dB
+     - -1.2 dB
+
+32 equal taps at N = 512 lose 3 dB. ``detect_equal_taps`` checks the flags
+of such a channel on the RTL. The
+exponential profiles gave no flag with four symbols (``make accept``).
+``GAMMA`` = 0 avoids the loss.
+
+An antenna that carries almost nothing raises tones, and the shared flags
+remove those tones from the other antennas (Design review, E5). ``make
+model MODEL_ARGS="--weak-antenna --channels 2000"`` gives the rates with
+four symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Noise in I and in Q
+     - Antennas that raise a tone, N = 64
+     - Same, N = 512
+   * - 0.25 LSB rms
+     - 5.3%
+     - 13.4%
+   * - 0.24 LSB rms
+     - 6.1%
+     - 27.4%
+
+On the packets that lose a tone, the other antennas' links lose 0.2 dB at N
+= 64 and 0.02 dB at N = 512, in double precision. No test case has such an
+antenna.
 
 Running
 -------
@@ -1029,14 +1095,52 @@ clean runs the mean number of tones excised per link is at most 0.07 at N =
 Two earlier ``make accept`` runs with excision alone, on the RTL of their
 time, show what the detector fixed. With exactly three iterations, as now,
 the interference figure was missed at 28 of 56 points, worst +16.93 dB at N
-= 64, 25 dB and four tones (review table, M1). Before that, while a link
-still ran extra iterations after an excising pass (review table, Q1), it was
+= 64, 25 dB and four tones (Design review, M1). Before that, while a link
+still ran extra iterations after an excising pass (Design review, Q1), it was
 missed at 2 of 56 points: +1.12 dB at N = 64, 0 dB and four tones, where the
 double-precision model degrades by the same amount, and +1.02 dB at N = 512,
 10 dB and four tones. Four interferer tones inflate sigma2 in the first
-iteration, which is the limit on ``BETA`` that the review table describes.
+iteration, which is the limit on ``BETA`` that the design review describes (R3).
 
 The ``--faded`` run has not been made on the RTL with the detector.
+
+The interference figure is met on the mean over 208 channels per point.
+With fewer channels a point that draws an interferer tone at the band edge
+goes above 1 dB. ``make accept ACCEPT_ARGS="--model --quick"`` (20 channels
+per point, rounded up to two packets or 32 channels) misses the figure at 3
+of 56 points, worst +1.30 dB at N = 64, 8 taps, 30 dB and four tones, and
+that run therefore fails.
+
+Band-edge interferers
+~~~~~~~~~~~~~~~~~~~~~
+
+An interferer at the edge of the used band costs more than 1 dB even when
+the detector flags every jammed tone, because a flagged edge tone is
+estimated from known tones on one side only. ``make accept
+ACCEPT_ARGS=--edge`` measured it on the RTL at 4x4 with 208 channels per
+point, bit-exact against the model, and ``--model --edge`` gives the same
+figures on the model alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Interferer tones
+     - Cost at 30 dB
+     - Above 1 dB
+   * - N = 64
+     - 23 to 26
+     - +6.93 dB
+     - from 15 dB up
+   * - N = 512
+     - 205 to 208
+     - +1.46 dB
+     - from 25 dB up
+
+Erasing the same tones with no interferer costs the same to within 0.05 dB,
+so the loss is that of estimating the edge tones and not of the detector.
+The acceptance runs draw the interferer tones at random, and no acceptance
+point places them at the edge (Design review, E3).
 
 Coverage
 --------
@@ -1214,10 +1318,12 @@ out.
 Formal proofs
 -------------
 
-``make formal`` runs every ``formal/*.sby`` file with SymbiYosys, one after
-another, and stops at the first one that does not pass. A file with several
-tasks (``tce_xform_stages`` and ``tce_xform_reorder``) runs them one after
-another and passes only if every task passes. A proof that ends
+``make formal`` runs every ``formal/*.sby`` file with SymbiYosys, ``JOBS``
+at a time, and fails when any of them does not pass. There are 58 files,
+57 proofs and one bounded run. A file with several tasks
+(``tce_seq_credit``, ``tce_xform_stages`` and ``tce_xform_reorder``, 16
+tasks in all) runs them one after another and passes only if every task
+passes, so the 57 proofs hold 70 proof tasks. A proof that ends
 undecided fails like a counterexample. Every proof here is unbounded. The
 ``abc pdr`` proofs hold in every reachable state, and the ``smtbmc`` proofs
 are by k-induction, whose depth (1 to 6, and 22 for the tapdet noise run) is
@@ -1377,7 +1483,7 @@ the bank is in PROCESS, and ``OUT_SCALE`` is free per packet, so the runs cover
 every 8-bit exponent (beyond the specified -51 to 50) and every value of S
 from -32 to 31. The reference conversion is written from the interface
 specification in ``dv/tb/tce_tb_convert_pkg.sv``, apart from the RTL. It was
-compared once, by hand and outside any make target, with the formula
+compared once, outside any make target, with the formula
 evaluated in Python over every 8-bit exponent and every scale for ten
 mantissas including both limits, and matched it. The RTL and the
 specification agree, and neither run found a case where they differ. Together with the stream run,
@@ -1399,7 +1505,7 @@ tone select one stage late, an estimate address one stage late, and link
 controls taken from the wrong beat. Each left one of the runs unproved (the
 lemma, walker, order or sample run), so ``make formal`` would fail on each.
 These faults were run when the sample check was one run with every exponent
-at zero. Against the two sample runs of today, four more faults were run:
+at zero. Against the present two sample runs, four more faults were run:
 truncation in place of rounding, a saturation count that looks at I only, a
 shift clamped at 15 in place of 16 (so -1 * 2^16 leaves unsaturated as
 -32768), all left ``tce_out_round`` unproved, and a count of saturated beats
@@ -2093,38 +2199,12 @@ Results
 ~~~~~~~
 
 These times are per proof. ``make formal`` runs ``JOBS`` proofs at a time,
-and in CI the proofs share the two slots with lint and elaboration. All 20
-proofs and the bounded run passed in 3 min 30 s of ``make formal JOBS=2`` on
-a machine shared with other jobs. With the engine and sequencer noise runs
-added, all 27 proofs and the bounded run passed in 9 min 5 s at a load
-average of about 20, and the rows of those runs come from that run. With the
-four refill runs added instead, all 24 proofs and the bounded run passed in
-7 min 29 s (load average about 13). With the refill runs at N = 512 and in
-the ``EXCISION_EN = 0`` build added, all 41 proofs and the bounded run
-passed in 15 min 23 s (load average 5 to 10). With the refill runs at N =
-128 and 256 added as well, all 55 proofs and the bounded run passed in 21
-min 40 s (load average 5 to 10), and the rows of every refill run come
-from that run. With the detector, all 21 proofs of that time and the
-bounded run passed in 5 min 16 s (load average about 15), and the times of
-``tce_seq`` and ``tce_seq_bound`` below come from that run. The older proofs took longer there than below
-(``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s). With the excision run
-at N = 512 added, all 56 proofs and the bounded run passed in 29 min 17 s
-at a load average of 15 to 20, and the row of ``tce_refill_excise_n512``
-comes from that run, where the other excision runs took 136 to 170 s. The
-``abc pdr`` times vary with the load. ``tce_ingest`` took 79 s in an earlier run
-before the claim-order assertion was added, and between 117 s and 157 s with
-it.
-With the jammed-tone detector in ingest, ``tce_ingest`` took 181 s,
-``tce_ingest_one_bank`` 133 s and ``tce_ingest_max`` 67 s on a machine with a
-load average of about 20, where ``tce_ingest`` without the detector took
-176 s and ``tce_ingest_max`` 10 s. The multipliers of the detector stay in
-the k-induction model of ``tce_ingest_max``.
-With the noise credit in ``tce_seq``, the seven runs that read
-``tce_seq`` or ``tce_tapdet`` were made with ``make -j 2`` of their own
-targets, but not the whole of ``make formal``. They passed in 1 min 55 s.
-``tce_seq`` took 72 s, ``tce_seq_bound`` 34 s, ``tce_seq_noise`` 5 s and
-``tce_tapdet_noise`` 62 s, and the ``tce_seq_credit`` row comes from that
-run.
+and in CI the proofs share the two slots with lint and elaboration. The last
+whole run of ``make formal``, with all 57 proofs and the bounded run, passed
+in 11 min 18 s at ``JOBS=2`` on a machine shared with layout runs. The rows
+of the first table come from the earlier runs of the second, each made at
+``JOBS=2`` while the proofs of its time were fewer. The ``abc pdr`` times
+vary with the load.
 
 .. list-table::
    :header-rows: 1
@@ -2366,6 +2446,67 @@ run.
      - no counterexample within 64 cycles
      - 37 s
 
+.. list-table:: Earlier runs of the proofs
+   :header-rows: 1
+
+   * - Run
+     - Proofs, plus the bounded run
+     - Wall time
+     - Load average
+     - Rows taken from it
+   * - first set
+     - 20
+     - 3 min 30 s
+     - shared with other jobs
+     -
+   * - engine and sequencer noise runs added
+     - 27
+     - 9 min 5 s
+     - about 20
+     - those runs
+   * - the four refill runs added instead
+     - 24
+     - 7 min 29 s
+     - about 13
+     -
+   * - refill runs at N = 512 and in the ``EXCISION_EN = 0`` build added
+     - 41
+     - 15 min 23 s
+     - 5 to 10
+     -
+   * - refill runs at N = 128 and 256 added as well
+     - 55
+     - 21 min 40 s
+     - 5 to 10
+     - every refill run
+   * - the proofs with the detector
+     - 21
+     - 5 min 16 s
+     - about 15
+     - ``tce_seq`` and ``tce_seq_bound``. The older proofs took longer there
+       (``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s).
+   * - excision run at N = 512 added
+     - 56
+     - 29 min 17 s
+     - 15 to 20
+     - ``tce_refill_excise_n512``. The other excision runs took 136 to
+       170 s there.
+   * - the seven runs that read ``tce_seq`` or ``tce_tapdet``, with the
+       noise credit, as ``make -j 2`` of their own targets
+     - 7, without the bounded run
+     - 1 min 55 s
+     -
+     - ``tce_seq_credit``. ``tce_seq`` took 72 s there, ``tce_seq_bound``
+       34 s, ``tce_seq_noise`` 5 s and ``tce_tapdet_noise`` 62 s.
+
+``tce_ingest`` took 79 s in an earlier run before the claim-order assertion
+was added, and between 117 s and 157 s with it. With the jammed-tone
+detector in ingest, ``tce_ingest`` took 181 s, ``tce_ingest_one_bank`` 133 s
+and ``tce_ingest_max`` 67 s on a machine with a load average of about 20,
+where ``tce_ingest`` without the detector took 176 s and ``tce_ingest_max``
+10 s. The multipliers of the detector stay in the k-induction model of
+``tce_ingest_max``.
+
 Properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2467,8 +2608,10 @@ proved equivalent with eqy instead (``make equiv``, one
 ``formal/eqy/tce_mut_<id>.eqy`` per row).
 
 The first 30 rows were drawn across the units by ``make mutants-draw``, which
-runs shuf on a seeded random source, half of them on control lines. Of these,
-29 are killed and M23 is proved equivalent.
+runs shuf on a seeded random source, half of them on control lines. They
+are M01 to M31 without M12, which left the table when a change of the
+sequencer removed its line, and M31 was drawn in its place. Of these, 29
+are killed and M23 is proved equivalent.
 
 Rows M32 to M43 cover the logic added after that draw: the jammed-tone
 detector, the power sums in ``tce_ingest``, the DETECT state and the noise
@@ -2715,9 +2858,9 @@ is not available. ``scripts/netlist.py --netlist FILE`` runs the same checks
 on a netlist that is already there, and ``--memory-limit`` gives another
 figure.
 
-``make netlist`` stays out of CI because synthesis alone takes nearly two
-hours. It runs by hand before a release, on a machine with at least
-12 GB available. Both checks run the default build only, because the reduced
+``make netlist`` stays out of CI because synthesis alone takes over an hour
+(first row of the table below). It is run before a release, on a machine
+with at least 12 GB available. Both checks run the default build only, because the reduced
 builds are not synthesized, and both run with zero delays, so they check
 function and not timing. The table gives the steps as measured with
 ``JOBS=2`` on the netlist of its first row, on a machine shared with layout

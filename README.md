@@ -86,6 +86,8 @@ Other targets:
 | `make coverage` | `make test`, then `make coverage-report` |
 | `make coverage-report` | line and branch coverage of the last `make test`, 90% target, exclusions in `dv/coverage_waivers.txt` |
 | `make netlist` | release checks on the whole-block netlist (long, outside CI, see below) |
+| `make boundary` | paths between units on the whole-block netlist of `make synth` at the slow corner (outside CI, see "Layout") |
+| `make mutants-draw`, `make mutants-draw-lines`, `make mutants-draw-groups` | the three draws that added rows to `dv/mutants.tsv` |
 
 ### CI time
 
@@ -123,7 +125,8 @@ use one core.
 ### Netlist checks
 
 Before a release, `make netlist` checks the gate-level netlist of the whole
-block, outside CI, because synthesis alone takes nearly two hours. It runs
+block, outside CI, because synthesis alone takes 1 h 18 min (`make
+synth`, on a machine shared with layout runs). It runs
 `basic_4x4_n64` through the top-level testbench in Verilator on the netlist,
 every output beat compared exactly with the model, and it leaves reset from
 X in Icarus with the ASAP7 cell models, where every control output must be
@@ -136,7 +139,7 @@ document ("Netlist checks").
 ## Measured results
 
 Every figure names the make target that measured it. Targets are the
-requirements' own figures.
+figures of the requirements and of the design.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -444,8 +447,8 @@ and a loading half of 618.4 ps.
 
 ## Known issues
 
-Each line is a missed target, a failing test kept in the suite, or a
-feature or check not yet built.
+Each item is a missed target, a failing test kept in the suite, a feature
+or check not yet built, or a known weakness, with its reason.
 
 - Layout (`make pnr`) has not routed every run at the current revision of
   `syn/config.mk` and `syn/constraint.sdc`. The port delays now count from
@@ -455,171 +458,115 @@ feature or check not yet built.
   Release 1.0, which the `VERSION` register and `sw/tce_regs.h` already
   give, needs every run routed at one revision with no negative slack, no
   DRC violation and no unrouted net.
-- The first layout attempt of `tce_mem` failed its hold repair, and the
-  clock reports of that placement show two faults behind the -1,088.2 ps
-  (WC) of the ports into the slot and excision macros. First, the whole
-  tree has an insertion delay of 600 to 910 ps at the registers at BC (850
-  to 1,200 ps at WC), and the port delays were counted from the clock
-  source, so every path from an input port lost that delay. The registers
-  that drive these pins in the block sit on the same tree, so this part
-  came from the constraint. Second, the macros' clock reached them at 530
-  to 1,110 ps at BC, up to 515 ps after the earliest register and 200 ps
-  after the latest. The macro placer had left the RAM clock pins against
-  the die edge and in 4 um channels closed to standard cells, and the macro
-  tree drove four macros from one buffer up to 190 um away (366 ps of wire
-  and an 871 ps slew at BC into `g_slot[2]`). That skew would be the same
-  in a layout of the whole block, and a path from one of the unit's own
-  registers to a macro already failed hold by 200 ps at BC. The second
-  attempt counts the port delays from the tree and spaces the macros (see
-  the Layout section). Its macro clock arrives at 590 to 810 ps at BC,
-  inside the registers' 610 to 1,050 ps, and its hold repair needed 900
-  buffers. Its register tree is wider than in the first placement (a
-  spread of 406 ps at BC against 287 ps), which is left as it is. The
-  second attempt routed clean (Layout section), with hold at +12.6 ps at
-  BC and a peak of 21.4 GB in detailed routing, so it must run alone on a
-  24 GB machine.
-- Since the port delays count from the clock tree, inputs from the
-  earliest sink and outputs from the latest, hold on a unit's ports is
-  checked against the whole spread of its tree, but setup on them is
-  optimistic by up to that spread (490 ps at WC in `tce_mem`). A
-  neighbouring unit's register late in the tree that drives an input, or
-  early in the tree that samples an output, would see less setup slack
-  than a layout run reports. `make boundary` bounds the logic on both
-  sides of such a path at synthesis, not after layout.
-- The jammed-tone detector is 144,281 of the 222,518 cells of `tce_ingest`
-  (`make synth UNIT=tce_ingest`), most of it the 64 squares and the per-tone
-  products of the scan front end, and it raises the block by about a fifth.
-  Its worst setup slack before placement is +201.6 ps, from the PROCESS
-  bank select to the near GAMMA product of its neighbour test. Before the
-  neighbour test became a submodule of its own, with the same logic, the
-  figures were 143,720 cells and +314.8 ps, so the hierarchy boundary costs
-  about 560 cells and 113 ps of synthesis slack. With it the whole block is
-  826,770 cells (`make synth`), against 666,918 before it.
+- `tce_mem` peaks at 21.4 GB in detailed routing (`make pnr UNIT=tce_mem`),
+  so it must run alone on a 24 GB machine. Its first attempt failed hold
+  repair (Design review, P1), and the register tree of the second, wider
+  than in the first, is left as it is (Tundra-CE design, "Clock tree at the
+  macros").
+- Setup on a unit's ports is optimistic by up to the spread of its clock
+  tree (490 ps at WC in `tce_mem`, `make pnr UNIT=tce_mem`), because input
+  delays count from the earliest sink and output delays from the latest. A
+  neighbouring register late in the tree that drives an input, or early in
+  it that samples an output, sees less slack than the run reports, and
+  `make boundary` bounds such paths at synthesis only.
+- The jammed-tone detector takes 144,281 of the 222,518 cells of
+  `tce_ingest` (`make synth UNIT=tce_ingest`) and raises the whole block to
+  826,770 cells from 666,918 (`make synth`), mostly in the 64 squares and
+  the per-tone products of its scan front end, because the scans take one
+  raw read of all four planes per cycle (Tundra-CE design, "Jammed-tone
+  detector").
 - Paths between units are not laid out end to end, because the whole block
-  is never laid out as one. `make boundary` finds no path between two units
-  whose halves both exceed their port budget, but the wires between units
-  are covered only by its allowance and hold across a boundary is not
-  timed.
-- An interferer at the edge of the used band costs more than 1 dB even
-  when the detector flags every jammed tone, because flagged edge tones are
-  estimated from one side. At 4x4 with 208 channels per point, tones 23
-  to 26 at N = 64 cost +6.93 dB at 30 dB and more than 1 dB from 15 dB up,
-  and tones 205 to 208 at N = 512 cost +1.46 dB at 30 dB and more than
-  1 dB from 25 dB up. Erasing the same tones with no interferer costs the
-  same to within 0.05 dB (`make accept ACCEPT_ARGS=--edge` on the RTL,
-  bit-exact against the model, and the same figures with `--model
-  --edge`). The acceptance runs draw the interferer tones at random, and
-  no acceptance run places them at the edge (review table, E3).
-- The interference figure is met on the mean over 208 channels per point.
-  With fewer channels a point that draws an interferer tone at the band
-  edge goes above 1 dB: `make accept ACCEPT_ARGS="--model --quick"` (20
-  channels per point, rounded up to two packets or 32 channels) misses it
-  at 3 of 56 points, worst +1.30 dB at N = 64, 8 taps, 30 dB and four
-  tones, and that run therefore fails.
+  is never laid out as one. `make boundary` finds no pair over its port
+  budget, but it covers the wire only by its allowance and times no hold
+  across a boundary.
+- An interferer on the edge tones of the used band costs more than 1 dB
+  even when every jammed tone is flagged (+6.93 dB at N = 64 and +1.46 dB
+  at N = 512, both at 30 dB, `make accept ACCEPT_ARGS=--edge`), because
+  flagged edge tones are estimated from one side. No acceptance point
+  places an interferer there (Verification, "Band-edge interferers").
+- `make accept ACCEPT_ARGS="--model --quick"` fails, with the interference
+  figure missed at 3 of 56 points (worst +1.30 dB), because at 32 channels
+  per point one draw of an interferer tone at the band edge outweighs the
+  rest. The figure is met on the mean over 208 channels (Verification,
+  "Results" of the acceptance runs).
 - An antenna that carries almost nothing raises tones, and the shared flags
-  remove those tones from the other antennas (review table, E5). With
-  noise at 0.25 LSB rms in I and in Q and four symbols, 5.3% of such
-  antennas raise a tone at N = 64 and 13.4% at N = 512, and at 0.24 LSB
-  6.1% and 27.4% (`make model MODEL_ARGS="--weak-antenna --channels
-  2000"`). The other antennas' links lose 0.2 dB at N = 64 and 0.02 dB at
-  N = 512 on the packets that lose a tone, in double precision. No test
-  case has such an antenna.
-- The detector flags the main lobe of a clean channel of equal taps spread
-  over 12 or more taps at N = 64 or 32 or more at N = 512, at 2 to 8 tones
-  (`make model MODEL_ARGS=--detector`, whose table also gives the NMSE).
-  The estimate of such a channel is lost at N = 64 (-0.1 dB against
-  -33.6 dB at `GAMMA` = 0 for 12 taps) and for 64 taps at N = 512 (-1.2 dB
-  against -40.2 dB), and 32 taps at N = 512 lose 3 dB. `detect_equal_taps`
-  checks the flags on the RTL. `GAMMA` = 0 avoids it. The
-  exponential profiles gave no flag with four symbols (`make accept`).
+  take them from the other antennas (5.3% of such antennas at N = 64 and
+  13.4% at N = 512, `make model MODEL_ARGS="--weak-antenna --channels
+  2000"`), because its censored mean is tiny and the proposed floor on it
+  was not tried. No test case has such an antenna (Verification, "Limits of
+  the detector").
+- The detector flags 2 to 8 tones of the main lobe of a clean channel of 12
+  or more equal taps at N = 64, or 32 or more at N = 512, and loses its
+  estimate (`make model MODEL_ARGS=--detector`), because the lobe is wider
+  than the neighbour test allows. `GAMMA` = 0 avoids it (Verification,
+  "Limits of the detector").
 - A tone with no kept neighbour four to seven tones away is never flagged,
-  so a tone map that uses every eighth tone turns the detector off, and an
-  erased neighbour can hide a jammed tone. Such tones are left to the
-  excision pass (review table, E6).
-- On clean channels at N = 512 and 0 to 10 dB, about 0.8 tones per link are
-  excised at the reset BETA (`make accept`), and each costs the link a
-  restart.
-- The bank chain proof carries the unit figures (ingest within 7 cycles of
-  the end of its packet, start within 4, PROCESS within 9,040 cycles, the
-  figure of the sequencer proof's largest configuration: N = 64, 2x2, two
-  iterations, with the detector's scans) with two banks. For larger configurations and the
-  `NUM_BANKS = 1` build the chain from the unit bounds to the bank bound is
-  argued, not proved.
-- The sequencer proof covers N = 64, 1x1 and 2x2, one or two iterations and
-  two banks. The output proofs run at N = 64 and two banks. Larger N, more
-  links, three or four iterations and the `NUM_BANKS = 1` build are covered
-  by simulation alone, including the same properties as concurrent SVA.
-- The sequencer proofs let the harness answer the units' requests at any
-  time, except that an answer must come within a window of cycles of the one
-  before (513 cycles at N = 512, 481 in the `EXCISION_EN = 0` build). That
-  window rule is argued from the unit contracts and not proved with the real
-  units, and `a_answer_window` in `tce_seq` checks it in every simulation
-  case ("Sequencer" in the verification document).
-- Of the unit contracts that the sequencer proof assumes, the refill,
-  tapdet and engine ones and the detector's scan bound are proved. The
-  refill contracts are proved at every N in the default and
-  `EXCISION_EN = 0` builds (the `NUM_BANKS = 1` build has the same refill
-  unit). The engine contract is proved with every stage replaced by
-  the control model that its own proof checks it against. The real stages
-  and the engine's own logic run together only in the bounded run
-  (`tce_xform_bmc`, N = 64, 64 cycles).
-- The noise credit in `tce_seq` counts an inverse job from its offer, so it
-  also counts blocks still in refill and the engine, and it holds inverse
-  jobs back in ordinary 4x4 packets at N = 64 (75 cycles in
-  `noise_credit_n64`, and at most 132 in one run of the seed sweep described
-  in the verification document, which is not in the repository). Tapdet
-  never had more than 4 blocks waiting. No output or latency figure of
-  `make test` changed, and
-  a one-off trace comparison found the engine output unchanged in every run
-  where it held a job. No case has a held job that leaves the engine input
-  idle, and no test measures what such a pattern would cost in latency.
+  because its neighbour mean is empty, so a map that uses every eighth tone
+  turns the detector off and an erased neighbour can hide a jammed tone.
+  Such tones are left to the excision pass (Design review, E6).
+- On clean channels at N = 512 and 0 to 10 dB, 0.76 to 0.89 tones per link
+  are excised at the reset `BETA` (`make accept`), because noise alone
+  trips the threshold there, and each excision costs the link a restart.
+- The bank chain proof (`tce_bank_chain`, `make formal`) carries the unit
+  figures for two banks and the sequencer proof's largest configuration
+  only (N = 64, 2x2, two iterations, PROCESS within 9,040 cycles), because
+  the sequencer proof covers no larger one. For larger configurations and
+  the `NUM_BANKS = 1` build the chain is argued, not proved.
+- The sequencer proofs cover N = 64, 1x1 and 2x2, one or two iterations and
+  two banks, and the output proofs N = 64 and two banks (`make formal`),
+  because they are run at small sizes. Larger N, more links, three or four
+  iterations and the `NUM_BANKS = 1` build are covered by simulation alone,
+  with the same properties as concurrent SVA.
+- The window in which the sequencer harness must answer a request (513
+  cycles at N = 512, 481 in the `EXCISION_EN = 0` build) is argued from the
+  unit contracts and not proved with the real units, because the proof
+  replaces them. `a_answer_window` checks it in every simulation case
+  (Verification, "Sequencer").
+- The real engine stages and the engine's own logic run together only in
+  the bounded run (`tce_xform_bmc`, N = 64, 64 cycles, `make formal`),
+  because the engine contract is proved with each stage replaced by the
+  model that its own proof checks it against.
+- The noise credit in `tce_seq` counts an inverse job from its offer,
+  because an offered job cannot be withdrawn, so it holds jobs back in
+  ordinary 4x4 packets at N = 64 (75 cycles in `noise_credit_n64`, `make
+  test`), although tapdet never had more than 4 blocks waiting. No case has a
+  held job that leaves the engine input idle, and no test measures what
+  that would cost in latency (Verification, "Unit contracts").
 - Mutants M32 and M36 of the jammed-tone detector survive every test and
-  are waived, the only two waivers the table allows. Both only add writes of
-  GAMMA Pkept that the second scan never reads, so we believe they are
-  equivalent at the ports, but their eqy proofs left one partition each
-  undecided ("Planted faults" in the verification document).
+  are waived, the only two waivers the table allows, because their eqy
+  proofs left one partition each undecided (`make mutants`). Both only add
+  writes of GAMMA Pkept that the second scan never reads (Verification,
+  "Planted faults").
 - With one planted fault of the tapdet noise queue, `yosys-smtbmc` names
-  the failed assertion of `tce_tapdet_noise` and then crashes while writing
-  the induction trace, with Yices and with Bitwuzla. The run ends as an
-  error, so `make formal` still fails, but it leaves no trace to debug from.
-- The block exponent proofs cover the units that form each exponent (e_LS,
-  e_F and e_X in refill, the engine's output exponent, A(r) in ingest). The
-  exponents that the sequencer and refill only carry between units are
-  checked by assertions in simulation only.
-- The 32-bit counters reach 2^32 - 1 only in the `tce_csr_counters` proof.
-  No simulation gets there, because it takes 2^32 events at the ports and
-  the testbench has no way to preload a counter.
-- The case generator still lets a finished packet leave the model only at
-  the next `waitout`. It bounds the real departure by counting the script's
-  edges against the packet's own beat count, because the interface
-  specification sets no other lower bound on the time from a packet's last
-  input beat to its TLAST handshake. While the oldest packet may have left, it refuses a
-  `sink` step to 0 percent, a CLEAR_COUNTERS, a clear of DONE or LOW_CONF,
-  a `reset` and, while more than one packet is out, a packet with
-  `at_release` ("How the pieces fit" in the verification document). With
-  one packet out, `at_release` is accepted, because the testbench fails the
-  case if that packet has left before its TLAST beat is held.
-  `release_claim_one_bank` relies on that. Its header-only packet E has six
-  output beats and the 19 register writes before the release give the sink
-  38 edges, so the case passes only because the block takes longer than
-  that to process E. `release_claim_header_only` runs the same release
-  with the writes before E.
-- The scoreboard drops a packet marked optional by a reset when it had not
-  left whole by that reset's first edge, and matches it as usual when it
-  had. No case reaches the second branch, because the generator refuses a
-  reset while the oldest packet may have left, and no case triggers the
-  failure for a required packet still missing at a reset.
+  the failed assertion and then crashes while writing the induction trace,
+  with Yices and with Bitwuzla. The run ends as an error, so `make formal`
+  still fails, but a fault of the tool leaves no trace to debug from.
+- The exponents that the sequencer and refill only carry between units are
+  checked by assertions in simulation only, because the block exponent
+  proofs cover the units that form each exponent (Verification, "Block
+  exponents").
+- The 32-bit counters reach 2^32 - 1 only in the `tce_csr_counters` proof
+  (`make formal`), because no simulation can make 2^32 events and the
+  testbench cannot preload a counter.
+- The case generator lets a finished packet leave the model only at the
+  next `waitout`, because the interface specification sets no lower bound
+  on the time from a packet's last input beat to its TLAST handshake. It
+  therefore refuses some steps while the oldest packet may have left, and
+  `release_claim_one_bank` passes only because the block processes its
+  packet E for longer than the sink's 38 edges (Verification, "How the
+  pieces fit").
+- No case reaches the scoreboard's match of an optional packet that left
+  whole before its reset, because the generator refuses such a reset, and
+  no case triggers its failure for a required packet still missing at a
+  reset.
 - A start of packet held valid through a reset (`reset_held_start`) always
   starts a packet at the reset configuration, whose tone map is empty, so
-  the output shows the held beat's samples only through the header's
-  saturated and erased counts. No case holds a beat through a reset that
-  also meets an APB write, because the generator and the testbench refuse
-  that combination.
-- At an `IDLE_LIMIT` of 1 no clear can complete two edges before the
-  abort (`idle_abort_edges`). That edge is the one that accepts the last
-  beat, and a write tied to it holds the beat back one cycle, which ends
-  the packet early. Every other event of the event timing table, the move
-  to DRAIN and the return to FREE after an abort in mid-packet
-  (`abort_mid_packet_edges`, `abort_mid_packet_bank1`) are read, and
-  cleared where they set a counter or status bit, on their own edge and
-  the edges either side.
+  its samples show only in the header's saturated and erased counts. No
+  case holds a beat through a reset that also meets an APB write, because
+  the generator and the testbench refuse that combination.
+- At an `IDLE_LIMIT` of 1 no clear can complete two edges before the abort
+  (`idle_abort_edges`), because a write tied to the last beat's edge holds
+  that beat back one cycle, which ends the packet early. Every other event
+  of the event timing table is read on its own edge and the edges either
+  side, and cleared there where it sets a counter or status bit
+  (Verification, "Test cases").
