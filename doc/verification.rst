@@ -2701,8 +2701,9 @@ its control. The faults in the censoring limit and the power sums are caught
 by few cases: M38 by ``interferers`` and three detector cases, M39 by five
 detector cases and M43 by two (``detect_corners`` and ``detect_random``).
 
-M32 and M36 pass every case of the default and ``NUM_BANKS`` = 1 builds (153
-runs), and we believe both are equivalent at the ports. Each one adds writes
+M32 and M36 passed every case of the default and ``NUM_BANKS`` = 1 builds
+when they were drawn (153 runs), and ``make mutants`` runs them against
+every default case. We believe both are equivalent at the ports. Each one adds writes
 of GAMMA Pkept and of the live flag for an antenna. M32 writes them after
 every word of the first scan rather than after the antenna's last word, and
 M36 writes once in the cycle after a reset. The second scan reads an

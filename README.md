@@ -467,8 +467,8 @@ or check not yet built, or a known weakness, with its reason.
   tree (490 ps at WC in `tce_mem`, `make pnr UNIT=tce_mem`), because input
   delays count from the earliest sink and output delays from the latest. A
   neighbouring register late in the tree that drives an input, or early in
-  it that samples an output, sees less slack than the run reports, and
-  `make boundary` bounds such paths at synthesis only.
+  it that samples an output, would see less setup slack than the run
+  reports, and `make boundary` bounds such paths at synthesis only.
 - The jammed-tone detector takes 144,281 of the 222,518 cells of
   `tce_ingest` (`make synth UNIT=tce_ingest`) and raises the whole block to
   826,770 cells from 666,918 (`make synth`), mostly in the 64 squares and
@@ -476,9 +476,9 @@ or check not yet built, or a known weakness, with its reason.
   raw read of all four planes per cycle (Tundra-CE design, "Jammed-tone
   detector").
 - Paths between units are not laid out end to end, because the whole block
-  is never laid out as one. `make boundary` finds no pair over its port
-  budget, but it covers the wire only by its allowance and times no hold
-  across a boundary.
+  is never laid out as one. `make boundary` finds no pair of units whose
+  halves both exceed their port budget, but it covers the wire only by its
+  allowance and times no hold across a boundary.
 - An interferer on the edge tones of the used band costs more than 1 dB
   even when every jammed tone is flagged (+6.93 dB at N = 64 and +1.46 dB
   at N = 512, both at 30 dB, `make accept ACCEPT_ARGS=--edge`), because
@@ -529,9 +529,10 @@ or check not yet built, or a known weakness, with its reason.
 - The noise credit in `tce_seq` counts an inverse job from its offer,
   because an offered job cannot be withdrawn, so it holds jobs back in
   ordinary 4x4 packets at N = 64 (75 cycles in `noise_credit_n64`, `make
-  test`), although tapdet never had more than 4 blocks waiting. No case has a
-  held job that leaves the engine input idle, and no test measures what
-  that would cost in latency (Verification, "Unit contracts").
+  test`), although tapdet never had more than 4 blocks waiting in any run.
+  No case has a held job that leaves the engine input idle, and no test
+  measures what that would cost in latency (Verification, "Unit
+  contracts").
 - Mutants M32 and M36 of the jammed-tone detector survive every test and
   are waived, the only two waivers the table allows, because their eqy
   proofs left one partition each undecided (`make mutants`). Both only add
@@ -549,12 +550,13 @@ or check not yet built, or a known weakness, with its reason.
   (`make formal`), because no simulation can make 2^32 events and the
   testbench cannot preload a counter.
 - The case generator lets a finished packet leave the model only at the
-  next `waitout`, because the interface specification sets no lower bound
-  on the time from a packet's last input beat to its TLAST handshake. It
+  next `waitout` and bounds its real departure by the packet's own beat
+  count, because the interface specification sets no other lower bound on
+  the time from a packet's last input beat to its TLAST handshake. It
   therefore refuses some steps while the oldest packet may have left, and
   `release_claim_one_bank` passes only because the block processes its
-  packet E for longer than the sink's 38 edges (Verification, "How the
-  pieces fit").
+  packet E for longer than the 38 edges that its register writes give the
+  sink (Verification, "How the pieces fit").
 - No case reaches the scoreboard's match of an optional packet that left
   whole before its reset, because the generator refuses such a reset, and
   no case triggers its failure for a required packet still missing at a
