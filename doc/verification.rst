@@ -888,9 +888,8 @@ equal-tap table of ``make model MODEL_ARGS=--detector`` gives the NMSE.
      - -1.2 dB
 
 32 equal taps at N = 512 lose 3 dB. ``detect_equal_taps`` checks the flags
-of such a channel on the RTL. The
-exponential profiles gave no flag with four symbols (``make accept``).
-``GAMMA`` = 0 avoids the loss.
+of such a channel on the RTL. The exponential profiles gave no flag with
+four symbols (``make accept``). ``GAMMA`` = 0 avoids the loss.
 
 An antenna that carries almost nothing raises tones, and the shared flags
 remove those tones from the other antennas (Design review, E5). ``make
@@ -1100,7 +1099,8 @@ still ran extra iterations after an excising pass (Design review, Q1), it was
 missed at 2 of 56 points: +1.12 dB at N = 64, 0 dB and four tones, where the
 double-precision model degrades by the same amount, and +1.02 dB at N = 512,
 10 dB and four tones. Four interferer tones inflate sigma2 in the first
-iteration, which is the limit on ``BETA`` that the design review describes (R3).
+iteration, which is the limit on ``BETA`` that the design review describes
+(R3).
 
 The ``--faded`` run has not been made on the RTL with the detector.
 
@@ -2202,9 +2202,9 @@ These times are per proof. ``make formal`` runs ``JOBS`` proofs at a time,
 and in CI the proofs share the two slots with lint and elaboration. The last
 whole run of ``make formal``, with all 57 proofs and the bounded run, passed
 in 11 min 18 s at ``JOBS=2`` on a machine shared with layout runs. The rows
-of the first table come from the earlier runs of the second, each made at
-``JOBS=2`` while the proofs of its time were fewer. The ``abc pdr`` times
-vary with the load.
+of the first table come from the earlier runs listed in the second, made
+while the proofs of their time were fewer. The ``abc pdr`` times vary with
+the load.
 
 .. list-table::
    :header-rows: 1
@@ -2414,7 +2414,7 @@ vary with the load.
      - pass
      - 8 s
    * - ``tce_seq_credit``, three tasks
-     - k-induction, depth 2
+     - k-induction (Boolector), depth 2
      - pass
      - 3 to 4 s a task
    * - ``tce_xform_stages``, nine tasks
@@ -2484,7 +2484,8 @@ vary with the load.
      - 5 min 16 s
      - about 15
      - ``tce_seq`` and ``tce_seq_bound``. The older proofs took longer there
-       (``tce_tapdet_noise`` 207 s, ``tce_ingest`` 142 s).
+       than in the first table (``tce_tapdet_noise`` 207 s, ``tce_ingest``
+       142 s).
    * - excision run at N = 512 added
      - 56
      - 29 min 17 s
