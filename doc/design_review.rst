@@ -353,7 +353,7 @@ names a make target, the figure beside it is the one that target gives.
      - A new ``VERSION``, and a disable bit whose zero keeps the detector on
        or a rule that every ``CFG2`` write carries ``GAMMA``. As built,
        ``GAMMA`` is in a register of its own, ``CFG3``, whose reset value
-       keeps the detector on, and ``VERSION`` reads 0x00010001.
+       keeps the detector on, and ``VERSION`` reads 0x00010000.
      - ``registers_reset_values``, ``detect_registers`` and
        ``detect_legacy_cfg2``
    * - D5

@@ -623,3 +623,18 @@ feature or check not yet built.
   (`abort_mid_packet_edges`, `abort_mid_packet_bank1`) are read, and
   cleared where they set a counter or status bit, on their own edge and
   the edges either side.
+- Some unit outputs are combinational from the unit's own inputs, so the
+  paths through them have logic in two units and no register at either
+  boundary: `o_release` and `o_pkt_done` of `tce_out` follow
+  `i_m_axis_tready` into the bank states and the counters, its
+  `o_drain_start` follows the READY state of `tce_mem` back into it, the
+  claim, abort and cause outputs of `tce_ingest` follow the bank states and
+  the active configuration back into `tce_mem` and `tce_csr`, the job
+  ready outputs of `tce_refill` feed the job pick of `tce_seq`, and
+  `o_idle` of `tce_xform` feeds the next state of `tce_seq`. `tce_ingest`
+  also passes the LS request straight to the raw plane read port. `make
+  boundary` bounds these paths at synthesis only.
+- `tce_mem` checks every single-port macro for two agents in one cycle,
+  but nothing checks the excision register file for a read and a write of
+  one address in the same cycle, where its simulation model returns
+  unknown data. A reading of the refill unit found no such collision.
