@@ -637,4 +637,5 @@ feature or check not yet built.
 - `tce_mem` checks every single-port macro for two agents in one cycle,
   but nothing checks the excision register file for a read and a write of
   one address in the same cycle, where its simulation model returns
-  unknown data. A reading of the refill unit found no such collision.
+  unknown data. A reading of the refill unit's read sequencer and
+  excision pass found no such collision.
