@@ -631,9 +631,10 @@ feature or check not yet built.
   claim, abort and cause outputs of `tce_ingest` follow the bank states and
   the active configuration back into `tce_mem` and `tce_csr`, the job
   ready outputs of `tce_refill` feed the job pick of `tce_seq`, and
-  `o_idle` of `tce_xform` feeds the next state of `tce_seq`. `tce_ingest`
-  also passes the LS request straight to the raw plane read port. `make
-  boundary` bounds these paths at synthesis only.
+  `o_idle` of `tce_xform` feeds the next state of `tce_seq`. `make
+  boundary` bounds these paths at synthesis only. `tce_ingest` also
+  passes the LS request straight to the raw plane read port, a path that
+  starts at a register of `tce_refill`.
 - `tce_mem` checks every single-port macro for two agents in one cycle,
   but nothing checks the excision register file for a read and a write of
   one address in the same cycle, where its simulation model returns
