@@ -572,3 +572,14 @@ or check not yet built, or a known weakness, with its reason.
   of the event timing table is read on its own edge and the edges either
   side, and cleared there where it sets a counter or status bit
   (Verification, "Test cases").
+- Some unit outputs follow the unit's own inputs through logic, so a path
+  through them has logic in two units and no register at either boundary
+  (`o_release` and `o_pkt_done` of `tce_out` from `i_m_axis_tready`, the
+  claim, abort and cause outputs of `tce_ingest` from the bank states,
+  the job ready outputs of `tce_refill`, `o_idle` of `tce_xform`). A
+  register there would move event timing that the interface specification
+  gives, so these paths are bounded by `make boundary` at synthesis only.
+- Nothing checks the excision register file of `tce_mem` for a read and a
+  write of one address in one cycle, where its simulation model returns
+  unknown data, because no assertion was written for it. A reading of the
+  refill unit's read sequencer and excision pass found no such collision.
