@@ -343,3 +343,226 @@ At 320 MHz the period is 3.125 ns. A 16 x 16 multiply or a 32-bit add fills a
 stage. Macro outputs are registered before use. No stage holds an adder
 tree, a barrel shifter and a compare together. Every general twiddle multiply
 in the engine has a register before and after it.
+
+Integration
+-----------
+
+This section is for the team that places ``tce_top`` in a chip. The ports,
+the reset, the registers and their timing are specified in "Tundra-CE
+interface specification", and we do not repeat them here.
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+The block has one clock domain. Every flop takes the rising edge of
+``i_clk``, and the block contains no clock gate, latch or synchronizer. The
+reset, how long it is held and what the outputs do during and after it are
+specified in "Reset" of the interface specification. In a chip, ``i_rst_n``
+therefore comes from a reset synchronizer in the ``i_clk`` domain. The
+testbench runs resets of one to eight cycles in every bank state
+(Verification, "Test cases").
+
+The memories are not reset and are never initialized. The top-level tests
+start from random flop and memory contents (Verilator's random initial
+state) and match the model on every output beat. No four-state
+simulation has run a packet through the block, so we have not checked that
+an unwritten word read as X stays out of the results.
+
+Memory macros
+~~~~~~~~~~~~~
+
+The wrappers of "Memories" pick an ASAP7 macro from the depth and width
+they are given. The default build has 51 macros (``make synth``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Wrapper
+     - Instances
+     - Holds
+   * - fakeram7_256x256
+     - ``tce_ram_sp``
+     - 16
+     - raw planes and estimate, four of each per bank
+   * - fakeram7_64x256
+     - ``tce_ram_sp``
+     - 8
+     - work slots
+   * - fakeregfile_32x46
+     - ``tce_rf_2p``
+     - 18
+     - delay lines of the two longest delay-feedback stages of
+       ``tce_xform``, eight lanes and one tag line each
+   * - fakeregfile_128x64
+     - ``tce_rf_2p``
+     - 9
+     - excision state (one) and the reorder buffer of ``tce_xform`` (eight)
+
+``syn/config.mk`` also lists fakeregfile_64x64, but no instance maps to it.
+The LEF and Liberty views are those of the ASAP7 platform, and their Verilog
+views are black boxes.
+
+The read output of ``tce_ram_sp`` is undefined after a write or an idle
+cycle. ``tce_rf_2p`` has its write and read ports on the same clock, and a
+read of the word written in the same cycle is undefined. No unit uses a
+write mask or relies on a read output holding its value. A chip team that
+moves to its own memories therefore changes only the macro instances in the
+synthesis branch of the two wrappers and keeps this behaviour. Each wrapper
+also holds a simulation model of it, used when ``SYNTHESIS`` is not
+defined, and the netlist checks use the macro models in
+``dv/tb/tce_nl_macros.v``.
+
+Timing at the ports
+~~~~~~~~~~~~~~~~~~~
+
+The block is timed at 3,125 ps (320 MHz) with ``syn/constraint.sdc``,
+whose rules the README gives under "Layout". At the ports it leaves the
+logic outside the block these shares of the period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Outside logic, at most
+     - Outside logic, at least
+   * - every input but ``i_clk``, ``i_rst_n`` included
+     - 937.5 ps from the clock edge to the input
+     - 156.25 ps, the earliest an input may change after the edge
+   * - every output
+     - 937.5 ps from the output to the capturing register, setup included
+     - 156.25 ps beyond the capturing register's hold time
+
+Every output is formed from registers alone (through the output FIFO's
+read select, and an AND-OR for ``o_irq``), so no input reaches an output
+without passing a register.
+
+Once the clock tree is built, the flow counts the port delays from the
+clock at the block's registers, inputs from the register that the clock
+reaches first and outputs from the one it reaches last (README, "Layout").
+The chip's registers on the far side of each port must therefore see the
+clock at the same time as the block's registers, and any skew between them
+comes out of the outside share. Setup on the ports is optimistic by up to
+the spread of the block's clock tree, which the README's known issues give
+for ``tce_mem``.
+
+The units were laid out one at a time, whole or as their submodules,
+against the same port delays, and the block has never been laid out as one
+floorplan. The paths between units are checked by ``make boundary`` on the
+synthesized netlist without wires (README, "Layout"). A layout of the whole
+block is therefore the first to time the wires between units and hold
+across a unit boundary.
+
+Parameters and builds
+~~~~~~~~~~~~~~~~~~~~~
+
+The two parameters of ``tce_top`` are described under "Ports" in the
+interface specification. A value outside the ones listed there stops
+elaboration with an error. The make targets name three builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Parameters
+     - Macros
+     - Run through
+   * - ``default``
+     - ``EXCISION_EN`` = 1, ``NUM_BANKS`` = 2
+     - 51
+     - ``make lint``, ``make elab``, ``make test``, ``make synth``,
+       ``make pnr``, ``make netlist``
+   * - ``no_excision``
+     - ``EXCISION_EN`` = 0
+     - 51 in the RTL, which keeps the excision state file
+     - ``make lint``, ``make elab``, ``make test``
+   * - ``one_bank``
+     - ``NUM_BANKS`` = 1
+     - 43 in the RTL, without the second bank's eight fakeram7_256x256
+     - ``make lint``, ``make elab``, ``make test``
+
+Only the default build is synthesized and laid out. ``ID`` and ``VERSION``
+read the same in every build, so software cannot tell the builds apart
+and must be built for the one it runs on.
+
+Files
+~~~~~
+
+The file lists name files relative to the repository root, so the tools
+must run from there. Packages come before the files that import them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``rtl/tce_top.f``
+     - the whole block: ``tce_pkg``, the two RAM wrappers, every unit list
+       and ``tce_top``
+   * - ``rtl/tce_<unit>.f``
+     - the files of one unit, without ``tce_pkg`` and the wrappers, which
+       are read first (as the flow configuration does for a unit run)
+   * - ``rtl/tce_lint.vlt``
+     - Verilator waivers, each with its reason
+   * - ``syn/constraint.sdc``
+     - clock and port delays
+   * - ``sw/tce_regs.h``
+     - register offsets, reset values, fields, cause and state codes and
+       the output header fields, as C99
+
+Synthesis must define ``SYNTHESIS``, which selects the macros in the
+wrappers and leaves out the assertions. Without it the wrappers use their
+simulation models. The RTL is read by Verilator, slang and Yosys
+(``read_slang``). Icarus Verilog does not parse the package (Verification,
+"Netlist checks").
+
+Software bring-up
+~~~~~~~~~~~~~~~~~
+
+The block decodes 12 address bits, so it takes a 4 KB APB window.
+``sw/tce_regs.h`` gives byte offsets from the window's base and leaves the
+bus access to the software. Its ``_RESET`` values are those of the shadow
+registers, and every other register resets to zero ("Registers" in the
+interface specification).
+
+After reset the tone map is empty. A packet that starts before the first
+``APPLY`` runs at the reset configuration (4x4 at N = 64) and leaves as its
+six header beats alone, with every link flagged NO_TONES and LOW_CONF set
+(``reset_alone`` sends one). Software brings the block up in this order:
+
+1. Release reset and read ``ID`` (0x54434531) and ``VERSION`` (0x00010000,
+   release 1.0).
+2. Write ``TONE_MAP``, ``TRAINING`` and every configuration register whose
+   reset value does not suit. A write with a value out of range gets
+   PSLVERR and changes nothing ("Errors on APB"). Cross-field limits are
+   checked only when a packet starts ("Configuration conflicts").
+3. Write ``APPLY`` in ``CTRL``. A packet whose start is accepted at or
+   after the edge that completes this write uses the new set.
+4. Clear ``IRQ_STATUS`` and write ``IRQ_ENABLE``, which acts at once.
+
+For example, 4x4 at N = 64 with CP = 16, four symbols, three iterations
+and tones 1 to 26 and 38 to 63 used:
+
+.. code-block:: c
+
+   tce_write(TCE_CFG0, tce_cfg0(0, 0, 4, 4, 4, 3));
+   tce_write(TCE_TONE_MAP(0), 0x07FFFFFEu);
+   tce_write(TCE_TONE_MAP(1), 0xFFFFFFC0u);
+   for (uint32_t w = 0; w < TCE_TRAINING_WORDS; w++)
+       tce_write(TCE_TRAINING(w), training[w]);
+   tce_write(TCE_CTRL, TCE_CTRL_APPLY);
+   tce_write(TCE_IRQ_STATUS, TCE_IRQ_ALL);
+   tce_write(TCE_IRQ_ENABLE, TCE_IRQ_DONE | TCE_IRQ_ABORT | TCE_IRQ_DROP);
+
+Here ``tce_write`` is the software's own APB write and ``training`` its
+table of quadrants, 16 tones to a word. The configuration can be changed
+the same way while packets run, because each packet keeps the set it
+started with ("Shadowing and apply"). Header beat 0 of each output packet
+repeats the configuration fields it ran with.
+
+Software that does not take the interrupt polls ``IRQ_STATUS``. DONE is
+set by each output packet and LOW_CONF by one with a low-confidence link.
+ABORT and DROP come with a cause in ``LAST_CAUSE`` and its counter, and
+STRAY with a count in ``CNT_STRAY``. Before a reset that must not lose a
+packet, software stops the tone source and waits until ``STATUS`` reads
+zero, when both banks are FREE.

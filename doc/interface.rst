@@ -142,6 +142,12 @@ accepts a transfer. ``o_m_axis_tlast`` and ``o_apb_pslverr`` are low and
 are not reset and are defined only while ``o_m_axis_tvalid`` is high. An
 output packet cut by reset is never resumed.
 
+One rising edge with ``i_rst_n`` low is enough to reach this state from any
+state, and a longer reset acts the same. Because the reset is sampled at the
+clock edge, ``i_clk`` must run while it is low, and ``i_rst_n`` must change
+only in step with ``i_clk``, when it is asserted and when it is released.
+The block contains no reset synchronizer.
+
 ``o_s_axis_tready`` is still high in the cycle before the first edge at
 which ``i_rst_n`` is sampled low, so a beat valid in that cycle completes its
 handshake at that edge. Reset wins at that edge, so the beat is lost with the
