@@ -43,7 +43,7 @@
 #define TCE_TRAINING_WORDS     32u
 #define TCE_TRAINING(w)        (TCE_TRAINING_BASE + 4u * (uint32_t)(w))
 
-/* Reset values */
+/* Reset values, zero for every register and table word not listed */
 #define TCE_ID_VALUE           0x54434531u
 #define TCE_VERSION_VALUE      0x00010000u
 #define TCE_CFG0_RESET         0x00023330u
