@@ -80,7 +80,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 30
+# The eight macros of the reorder buffer with their halos take three quarters
+# of a core sized for 30%, and the macro placer finds no legal placement
+CORE_UTILIZATION_tce_xform_reorder = 25
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(UNIT)),30)
 export PLACE_DENSITY ?= 0.55
 # Macros 16 um apart, with only 2 um next to each blocked for standard
 # cells. The RAM clock pins sit at a macro corner. With halos of 2 um the
