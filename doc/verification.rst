@@ -144,6 +144,15 @@ This relies on the two runs taking the same number of cycles, which holds
 because the run length of a packet never depends on its data, and the
 check of agreement on shared edges would show it if it did not.
 
+``APBRRESET`` is the read form of ``APBWRESET``. A read whose access phase
+ends on the first reset edge must return the value the model had before the
+reset, and one that the reset meets in its setup phase must return the reset
+value at the second edge after release. PRDATA and PSLVERR are checked low
+at every edge from the one after the first reset edge to the first edge
+sampled high. The testbench leaves the bus as soon as a read completes on
+the first reset edge, because an APB master that kept PSEL and PENABLE high
+would present the block with a new access at the first edge sampled high.
+
 ``RESETHOLD`` runs a reset while the tone source keeps a beat on the bus,
 as a source outside this reset domain can. The next ``BEAT`` is held valid
 from the first reset edge, or, with the lost flag set, completes on that
@@ -210,7 +219,8 @@ The other keys belong to the generator.
      - Effect
    * - ``reset``
      - ``cycles``, ``cuts_output``, ``write`` (``addr``, ``data``,
-       ``strb``, ``phase``), ``source``
+       ``strb``, ``phase``), ``read`` (``addr``, ``phase``, ``mask``),
+       ``source``
      - reset, then the model's reset values. With ``write``, the reset
        starts in the setup phase of that write, which then completes after
        the reset and acts, or with ``phase`` ``access`` on the edge that
@@ -219,6 +229,7 @@ The other keys belong to the generator.
        after the first reset edge and needs two cycles or more.
        ``streaming`` presents it with the reset, so it completes on the
        first reset edge and is lost, and holds the beat after it.
+       ``read`` does the same with a read (see ``APBRRESET``).
    * - ``config``
      - ``n_log``, ``cp_eighth``, ``nrx``, ``nss``, ``nsym``, ``niter``,
        ``precursor``, ``lmin``, ``out_scale``, ``beta``, ``long_ratio``,

@@ -51,6 +51,8 @@ module tb_top;
     input m_tvalid;
     input m_tlast;
     input m_tready;
+    input prdata;
+    input pslverr;
   endclocking
   /* verilator lint_on UNDRIVEN */
 
@@ -664,6 +666,53 @@ module tb_top;
           "cycle %0d: %s gave PSLVERR %0d", cb.cycle, line, error));
   endtask
 
+  // A read that meets a reset. PRDATA and PSLVERR must stay low from the
+  // first reset edge to the first edge sampled high.
+  task automatic do_apbrreset(input string line);
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] mask;
+    logic [APB_DATA_W-1:0] rdata;
+    int expected_error;
+    int cycles;
+    string phase;
+    logic error;
+    if (field_count(
+            line
+        ) != 7 || $sscanf(
+            line, "%*s %h %h %h %d %s %d", addr, data, mask, expected_error, phase, cycles
+        ) != 6 || (phase != "setup" && phase != "access") || cycles < 1) begin
+      check(1'b0, $sformatf("cannot parse '%s'", line));
+      return;
+    end
+    u_scoreboard.script_reset();
+    fork
+      begin
+        u_apb.read(addr, rdata, error);
+
+        // A read that completed on the first reset edge leaves the bus, so that
+        // the first edge sampled high finds no access phase to take again.
+        if (phase == "access") u_apb.release_bus();
+      end
+      begin
+        if (phase == "access") @(cb);
+        rst_n <= 1'b0;
+        @(cb);
+        repeat (cycles - 1) begin
+          @(cb);
+          check(cb.prdata == '0 && !cb.pslverr, $sformatf(
+                "cycle %0d: PRDATA %h and PSLVERR %0d in reset", cb.cycle, cb.prdata, cb.pslverr));
+        end
+        rst_n <= 1'b1;
+        @(cb);
+        check(cb.prdata == '0 && !cb.pslverr, $sformatf(
+              "cycle %0d: PRDATA %h and PSLVERR %0d in reset", cb.cycle, cb.prdata, cb.pslverr));
+      end
+    join
+    check((rdata & mask) == data && int'(error) == expected_error, $sformatf(
+          "cycle %0d: %s read %h with PSLVERR %0d", cb.cycle, line, rdata, error));
+  endtask
+
   task automatic do_irq(input string line);
     int value;
     if (field_count(line) != 2 || $sscanf(line, "%*s %d", value) != 1) begin
@@ -725,6 +774,7 @@ module tb_top;
       // Idle the buses that this command does not use
       if (command != "BEAT") u_source.release_bus();
       if (command != "APBW" && command != "APBR" && command != "POLL" && command != "APBWRESET" &&
+          command != "APBRRESET" &&
           command != "TRACE" && !(command == "BEAT" && sync_write))
         u_apb.release_bus();
 
@@ -778,6 +828,7 @@ module tb_top;
         "IRQ": do_irq(line);
         "SYNCLAST": do_synclast(line);
         "APBWRESET": do_apbwreset(line);
+        "APBRRESET": do_apbrreset(line);
         "RESETHOLD": do_resethold(line);
         "APBWSYNC": do_apbwsync(line);
         "APBRSYNC": do_apbrsync(line);

@@ -74,6 +74,10 @@ module tce_tb_sva
   assert property (@(posedge i_clk) disable iff (!armed) !i_rst_n |=> !o_m_axis_tvalid)
   else fail("a_out_reset");
 
+  a_out_last_reset :
+  assert property (@(posedge i_clk) disable iff (!armed) !i_rst_n |=> !o_m_axis_tlast)
+  else fail("a_out_last_reset");
+
   // Input stream
   a_in_ready_reset :
   assert property (@(posedge i_clk) disable iff (!armed) !i_rst_n |=> !o_s_axis_tready)

@@ -36,7 +36,7 @@ CAUSE_NAMES = block_model.COUNTER_NAMES[:block_model.CAUSE_NO_BANK]
 
 # Script commands that take no edges, and those whose length has no bound
 UNTIMED = {"#", "SINK", "LATSTART", "TRACECHECK", "APBWSYNC", "APBRSYNC", "SYNCLAST"}
-UNBOUNDED = {"POLL", "WAITOUT", "LATCHECK", "TRACE", "APBWRESET", "END"}
+UNBOUNDED = {"POLL", "WAITOUT", "LATCHECK", "TRACE", "APBWRESET", "APBRRESET", "END"}
 LEAVE_MARGIN = 2
 SYNC_SLACK = 16
 
@@ -659,6 +659,11 @@ class Generator:
         if source is not None:
             self.reset_with_beat(step, source, write)
             return
+        if step.get("read"):
+            if write:
+                raise CaseError("a reset takes a write or a read, not both")
+            self.reset_with_read(step)
+            return
         if not write:
             self.block.reset()
             self.emit("RESET %d" % step.get("cycles", 4))
@@ -676,6 +681,30 @@ class Generator:
             self.block.reset()
         self.emit("APBWRESET %03x %08x %x %d %s %d" % (addr, data & 0xFFFFFFFF, strb, err, phase,
                                                       step.get("cycles", 4)))
+
+    def reset_with_read(self, step):
+        """A read whose setup or access phase meets the reset.
+
+        One whose access phase ends on the first reset edge returns what it
+        took in its setup phase. One in its setup phase at that edge waits
+        and reads the reset values.
+        """
+        read = step["read"]
+        addr, phase = number(read["addr"]) & 0xFFC, read["phase"]
+        if addr == 0x00C:
+            raise CaseError("STATUS read through a reset")
+        if phase not in ("setup", "access"):
+            raise CaseError("read phase must be setup or access, not %s" % phase)
+        self.settle()
+        if phase == "setup":
+            self.block.reset()
+            data, err = self.block.read(addr)
+        else:
+            data, err = self.block.read(addr)
+            self.block.reset()
+        mask = 0 if err else number(read.get("mask", 0xFFFFFFFF))
+        self.emit("APBRRESET %03x %08x %08x %d %s %d" % (addr, data & mask, mask, err, phase,
+                                                        step.get("cycles", 4)))
 
     def reset_with_beat(self, step, source, write):
         """A reset that the tone source meets with a beat on the bus.
