@@ -416,7 +416,8 @@ exercise.
        ``tone_index_odd``, ``tone_index_symbol_edge``,
        ``last_cause_sequence``, ``cause_pileup``,
        ``corner_abort_while_draining``, ``abort_symbols_while_draining``,
-       ``seq_wrap``, ``idle_abort_edges``
+       ``seq_wrap``, ``idle_abort_edges``, ``abort_tlast_stray``,
+       ``idle_abort_meets_start``, ``abort_drop_edges``
      - every cause, its counter, LAST_CAUSE after each one and the ABORT
        bit, a cover check confined to the used rows and columns, two causes on one beat followed by a third on the next,
        discarding up to TLAST, recovery on the next beat, IDLE_LIMIT one
@@ -425,7 +426,11 @@ exercise.
        tone indices, a repeated or early tone 0 at a symbol
        boundary, aborts between
        symbols while the other bank drains, the sequence number at every
-       claim and its wrap
+       claim and its wrap, an aborting beat with TLAST that ends the discard
+       so that the next beat is stray, STREAMS and NO_BANK ahead of the tone
+       and TLAST checks of their own beat, an IDLE_LIMIT abort on the edge
+       of a start of packet, and reads and clears on the edge of a NO_BANK
+       drop, a STREAMS abort and a MISSING_LAST abort
    * - Banks and drops
      - ``drop_no_bank``, ``drop_one_bank``, ``release_start``,
        ``truncate_no_free_bank``, ``truncate_one_bank``,
@@ -445,22 +450,28 @@ exercise.
    * - Registers and interrupts
      - ``registers_reset_values``, ``registers_pslverr``,
        ``registers_failed_writes``, ``registers_w1c_counters``,
-       ``strobes_w1s_w1c``, ``clear_meets_event``
+       ``strobes_w1s_w1c``, ``clear_meets_event``,
+       ``counters_output_only``, ``header_counts_full``
      - reset values, PSLVERR and that a failed write changes nothing,
        reserved bits, byte strobes, W1S and W1C, the enables and
-       ``o_irq``, CLEAR_COUNTERS, a clear on the edge of an event
+       ``o_irq``, CLEAR_COUNTERS, a clear on the edge of an event, packet
+       counters that count only the packets that leave, and the saturated
+       and erased counts at 8,192
    * - Shadowing
      - ``writes_during_packet``, ``corner_tone_map_change``,
-       ``apply_during_packet_all``, ``apply_at_start_of_packet``
+       ``apply_during_packet_all``, ``apply_at_start_of_packet``,
+       ``apply_while_held``
      - writes and applies during a packet, tone maps changed between
        back-to-back packets at 64, 128 and 512 tones, an APPLY on the edge
-       of a start of packet and one or two edges away
+       of a start of packet and one or two edges away, a new format applied
+       while a finished packet waits for the output
    * - Reset
      - ``reset_alone``, ``reset_mid_traffic``,
        ``reset_mid_traffic_registers``, ``reset_during_apb``,
        ``reset_ingest_tail``, ``reset_inside_packet``,
        ``reset_held_start``, ``reset_held_stray``,
-       ``reset_cut_same_header``
+       ``reset_cut_same_header``, ``reset_while_discarding``,
+       ``reset_during_apb_read``
      - one- to eight-cycle resets alone and in every bank state, each
        followed in the first cycle by an APB access or a start of packet,
        every register back at its reset value, a reset during an APB
@@ -476,7 +487,11 @@ exercise.
        header carries the held beat's saturated and erased samples, and a
        held beat of the first symbol, the second symbol and the TLAST beat
        of a packet cut by the reset counts as stray, with no cause and no
-       claim. ``reset_cut_same_header`` is a known issue (see "Seed sweep")
+       claim. A reset while the tail of an aborted packet is discarded
+       makes the beats after it stray. A read whose access phase ends on the
+       first reset edge returns its setup-phase value, one met in its setup
+       phase returns the reset value, and PRDATA and PSLVERR stay low in
+       reset. ``reset_cut_same_header`` is a known issue (see "Seed sweep")
    * - Random traffic
      - ``random_back_to_back``, ``random_stalls``, ``random_one_bank``,
        ``random_mix``, ``random_mix_no_excision``, ``random_mix_one_bank``,
