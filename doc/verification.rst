@@ -578,6 +578,30 @@ same edges, so a clear at t + 1 leaves the counter at zero and the bit set.
 of ``STATUS`` on the same edges while bank 0 holds a finished packet for a
 stopped sink.
 
+Statements without a test
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We went through the interface specification rule by rule against the case
+files, the testbench checks and the assertions, from "Ports" to "Timing"
+apart from "Algorithm". The rules of "Algorithm" were not traced one by one
+to cases, and they are checked only as far as every case compares its output
+with the model bit for bit. These statements are checked by no case.
+
+* Counters saturate at 2^32 - 1. That takes 2^32 events at the ports, and
+  the testbench has no way to preload a counter. The ``tce_csr_counters``
+  proof covers it.
+* TLAST is low during reset. ``a_out_last_reset`` checks it after every
+  reset edge of every case, but no case resets the block while the output
+  presents its TLAST beat, because no command stops the sink on a chosen
+  beat and keeps it stopped through a reset.
+* An output TLAST handshake on the first reset edge. The generator refuses a
+  reset while a packet may be leaving, so no case makes one.
+* A beat held valid through a reset that also meets an APB access. The
+  generator and the testbench refuse the combination.
+* A clear that completes two edges before an ``IDLE_LIMIT`` abort at a limit
+  of 1. That edge accepts the packet's last beat, and a write tied to it
+  holds the beat back one cycle, which ends the packet early.
+
 
 Seed sweep
 ~~~~~~~~~~
