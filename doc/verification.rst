@@ -153,6 +153,15 @@ This relies on the two runs taking the same number of cycles, which holds
 because the run length of a packet never depends on its data, and the
 check of agreement on shared edges would show it if it did not.
 
+``APBRRESET`` is the read form of ``APBWRESET``. A read whose access phase
+ends on the first reset edge must return the value the model had before the
+reset, and one that the reset meets in its setup phase must return the reset
+value at the second edge after release. PRDATA and PSLVERR are checked low
+at every edge from the one after the first reset edge to the first edge
+sampled high. The testbench leaves the bus as soon as a read completes on
+the first reset edge, because an APB master that kept PSEL and PENABLE high
+would present the block with a new access at the first edge sampled high.
+
 ``RESETHOLD`` runs a reset while the tone source keeps a beat on the bus,
 as a source outside this reset domain can. The next ``BEAT`` is held valid
 from the first reset edge, or, with the lost flag set, completes on that
@@ -223,7 +232,8 @@ The other keys belong to the generator.
      - Effect
    * - ``reset``
      - ``cycles``, ``cuts_output``, ``write`` (``addr``, ``data``,
-       ``strb``, ``phase``), ``source``
+       ``strb``, ``phase``), ``read`` (``addr``, ``phase``, ``mask``),
+       ``source``
      - reset, then the model's reset values. With ``write``, the reset
        starts in the setup phase of that write, which then completes after
        the reset and acts, or with ``phase`` ``access`` on the edge that
@@ -232,6 +242,7 @@ The other keys belong to the generator.
        after the first reset edge and needs two cycles or more.
        ``streaming`` presents it with the reset, so it completes on the
        first reset edge and is lost, and holds the beat after it.
+       ``read`` does the same with a read (see ``APBRRESET``).
    * - ``config``
      - ``n_log``, ``cp_eighth``, ``nrx``, ``nss``, ``nsym``, ``niter``,
        ``precursor``, ``lmin``, ``out_scale``, ``beta``, ``long_ratio``,
@@ -418,7 +429,8 @@ exercise.
        ``tone_index_odd``, ``tone_index_symbol_edge``,
        ``last_cause_sequence``, ``cause_pileup``,
        ``corner_abort_while_draining``, ``abort_symbols_while_draining``,
-       ``seq_wrap``, ``idle_abort_edges``
+       ``seq_wrap``, ``idle_abort_edges``, ``abort_tlast_stray``,
+       ``idle_abort_meets_start``, ``abort_drop_edges``
      - every cause, its counter, LAST_CAUSE after each one and the ABORT
        bit, a cover check confined to the used rows and columns, two causes on one beat followed by a third on the next,
        discarding up to TLAST, recovery on the next beat, IDLE_LIMIT one
@@ -427,7 +439,11 @@ exercise.
        tone indices, a repeated or early tone 0 at a symbol
        boundary, aborts between
        symbols while the other bank drains, the sequence number at every
-       claim and its wrap
+       claim and its wrap, an aborting beat with TLAST that ends the discard
+       so that the next beat is stray, STREAMS and NO_BANK ahead of the tone
+       and TLAST checks of their own beat, an IDLE_LIMIT abort on the edge
+       of a start of packet, and reads and clears on the edge of a NO_BANK
+       drop, a STREAMS abort and a MISSING_LAST abort
    * - Banks and drops
      - ``drop_no_bank``, ``drop_one_bank``, ``release_start``,
        ``truncate_no_free_bank``, ``truncate_one_bank``,
@@ -447,22 +463,28 @@ exercise.
    * - Registers and interrupts
      - ``registers_reset_values``, ``registers_pslverr``,
        ``registers_failed_writes``, ``registers_w1c_counters``,
-       ``strobes_w1s_w1c``, ``clear_meets_event``
+       ``strobes_w1s_w1c``, ``clear_meets_event``,
+       ``counters_output_only``, ``header_counts_full``
      - reset values, PSLVERR and that a failed write changes nothing,
        reserved bits, byte strobes, W1S and W1C, the enables and
-       ``o_irq``, CLEAR_COUNTERS, a clear on the edge of an event
+       ``o_irq``, CLEAR_COUNTERS, a clear on the edge of an event, packet
+       counters that count only the packets that leave, and the saturated
+       and erased counts at 8,192
    * - Shadowing
      - ``writes_during_packet``, ``corner_tone_map_change``,
-       ``apply_during_packet_all``, ``apply_at_start_of_packet``
+       ``apply_during_packet_all``, ``apply_at_start_of_packet``,
+       ``apply_while_held``
      - writes and applies during a packet, tone maps changed between
        back-to-back packets at 64, 128 and 512 tones, an APPLY on the edge
-       of a start of packet and one or two edges away
+       of a start of packet and one or two edges away, a new format applied
+       while a finished packet waits for the output
    * - Reset
      - ``reset_alone``, ``reset_mid_traffic``,
        ``reset_mid_traffic_registers``, ``reset_during_apb``,
        ``reset_ingest_tail``, ``reset_inside_packet``,
        ``reset_held_start``, ``reset_held_stray``,
-       ``reset_cut_same_header``
+       ``reset_cut_same_header``, ``reset_while_discarding``,
+       ``reset_during_apb_read``
      - one- to eight-cycle resets alone and in every bank state, each
        followed in the first cycle by an APB access or a start of packet,
        every register back at its reset value, a reset during an APB
@@ -478,7 +500,11 @@ exercise.
        header carries the held beat's saturated and erased samples, and a
        held beat of the first symbol, the second symbol and the TLAST beat
        of a packet cut by the reset counts as stray, with no cause and no
-       claim. ``reset_cut_same_header`` matches a required packet whose
+       claim. A reset while the tail of an aborted packet is discarded
+       makes the beats after it stray. A read whose access phase ends on the
+       first reset edge returns its setup-phase value, one met in its setup
+       phase returns the reset value, and PRDATA and PSLVERR stay low in
+       reset. ``reset_cut_same_header`` matches a required packet whose
        header beat 0 equals that of a packet cut by the reset (see "Seed
        sweep")
    * - Random traffic
@@ -566,6 +592,30 @@ same edges, so a clear at t + 1 leaves the counter at zero and the bit set.
 ``abort_mid_packet_bank1`` reads the bank 1 field
 of ``STATUS`` on the same edges while bank 0 holds a finished packet for a
 stopped sink.
+
+Statements without a test
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We went through the interface specification rule by rule against the case
+files, the testbench checks and the assertions, from "Ports" to "Timing"
+apart from "Algorithm". The rules of "Algorithm" were not traced one by one
+to cases, and they are checked only as far as every case compares its output
+with the model bit for bit. These statements are checked by no case.
+
+* Counters saturate at 2^32 - 1. That takes 2^32 events at the ports, and
+  the testbench has no way to preload a counter. The ``tce_csr_counters``
+  proof covers it.
+* TLAST is low during reset. ``a_out_last_reset`` checks it after every
+  reset edge of every case, but no case resets the block while the output
+  presents its TLAST beat, because no command stops the sink on a chosen
+  beat and keeps it stopped through a reset.
+* An output TLAST handshake on the first reset edge. The generator refuses a
+  reset while a packet may be leaving, so no case makes one.
+* A beat held valid through a reset that also meets an APB access. The
+  generator and the testbench refuse the combination.
+* A clear that completes two edges before an ``IDLE_LIMIT`` abort at a limit
+  of 1. That edge accepts the packet's last beat, and a write tied to it
+  holds the beat back one cycle, which ends the packet early.
 
 
 Seed sweep
