@@ -154,6 +154,12 @@ handshake at that edge. Reset wins at that edge, so the beat is lost with the
 rest of its packet. A source that keeps a beat valid through the reset has
 it taken at the second rising edge after release, as below.
 
+The output side works the same way. ``o_m_axis_tvalid`` is still high in
+the cycle before the first reset edge, so with ``i_m_axis_tready`` high a
+beat completes its handshake at that edge and the sink takes it. The block
+resets at the same edge, so that beat is the last of its packet to leave,
+whether or not it carries TLAST.
+
 The first rising edge at which ``i_rst_n`` is sampled high raises
 ``o_s_axis_tready`` and ``o_apb_pready``. A beat or an APB access can
 therefore complete at the second rising edge after reset is released, and is

@@ -609,8 +609,9 @@ with the model bit for bit. These statements are checked by no case.
   reset edge of every case, but no case resets the block while the output
   presents its TLAST beat, because no command stops the sink on a chosen
   beat and keeps it stopped through a reset.
-* An output TLAST handshake on the first reset edge. The generator refuses a
-  reset while a packet may be leaving, so no case makes one.
+* An output handshake on the first reset edge ("Reset" of the interface
+  specification). The generator refuses a reset while a packet may be
+  leaving, so no case makes one.
 * A beat held valid through a reset that also meets an APB access. The
   generator and the testbench refuse the combination.
 * A clear that completes two edges before an ``IDLE_LIMIT`` abort at a limit
