@@ -260,7 +260,8 @@ The other keys belong to the generator.
        ``write_with_beat`` (``beat``, ``addr``, ``data``, ``strb``,
        ``offset``),
        ``excise_every_pass``, ``excise_last_pass``, ``expect_flagged``,
-       ``expect_no_tones``, ``faded``, ``label``
+       ``expect_raised``, ``expect_no_tones``, ``faded``, ``weak``
+       (``antennas``, ``rms``), ``label``
      - one packet with the active configuration. ``abort`` tampers with beat
        ``at`` (``first``, ``middle``, ``before_last``, ``last`` or a number)
        and keeps the ``rest``, ``none`` or a number of the beats after it.
@@ -290,10 +291,14 @@ The other keys belong to the generator.
        channel or noise: ``level`` ([I, Q]) on every sample, then each
        ``set`` entry's ``value`` on its tones (or on the tones k with k mod
        ``every[0]`` in ``every[1]``). ``equal`` gives every link ``taps``
-       equal real taps. ``expect_flagged`` (four counts before the
-       header's saturation) and ``expect_no_tones`` (a string of 0 and 1,
-       link 0 first) make generation fail unless the model flags that many
-       tones on each antenna and ends exactly those links with NO_TONES.
+       equal real taps. ``weak`` replaces every sample of the listed
+       antennas with Gaussian noise of ``rms`` LSB (0.25 unless given) in I
+       and in Q, rounded to integers. ``expect_flagged`` (four counts
+       before the header's saturation), ``expect_raised`` (the tones each
+       antenna raises by its own test) and ``expect_no_tones`` (a string of
+       0 and 1, link 0 first) make generation fail unless the model flags
+       and raises that many tones on each antenna and ends exactly those
+       links with NO_TONES.
    * - ``random_packets``
      - ``count``, ``n_log``, ``jammed``
      - configurations, tone maps and training drawn from the seed, one
@@ -487,10 +492,11 @@ exercise.
        ``detect_reset_during_scan``, ``detect_limits_symbols``,
        ``detect_window_gaps``, ``detect_power_rails``,
        ``detect_last_antenna``, ``detect_scan_overlap``,
-       ``detect_random_decisions`` and the ``_one_bank`` versions of the
-       last six
+       ``detect_random_decisions``, ``detect_weak_antenna`` and the
+       ``_one_bank`` versions of the last seven
      - the detector rule, shared flags, header counts and their
-       saturation, K = 0 from flags, ``GAMMA`` shadowing, ``CFG3`` and
+       saturation, K = 0 from flags, a nearly silent antenna that raises
+       a tone for every antenna, ``GAMMA`` shadowing, ``CFG3`` and
        ``VERSION``, the ``EXCISION_EN`` = 0 build (see "Jammed-tone
        detector" below)
    * - Latency
@@ -768,6 +774,16 @@ stimulus stops giving the flags it was written for fails at generation.
    * - ``detect_random_decisions``
      - 60 packets of the ``random_tones`` step, each with ``GAMMA`` on
        one tone's flag decision, under sink stalls
+   * - ``detect_weak_antenna``, ``detect_weak_antenna_one_bank``
+     - an antenna of noise at 0.25 LSB rms in 4x4 packets with four
+       symbols, three iterations and ``GAMMA`` at reset, on the default
+       and ``NUM_BANKS`` = 1 builds with the same seed. The weak antenna 3
+       raises tone 41 at N = 64 and the weak antenna 1 raises tone 123 at
+       N = 512, and every antenna loses that tone (``expect_raised``,
+       ``expect_flagged`` and the mark ``shared``). A weak antenna 0 at
+       N = 64 and a weak antenna 3 at N = 512 raise nothing. The two
+       packets that raise a tone run alone and check the latency, 1,153
+       and 7,230 cycles (``make test``)
    * - ``detect_limits_symbols_one_bank``,
        ``detect_window_gaps_one_bank``, ``detect_power_rails_one_bank``,
        ``detect_last_antenna_one_bank``,

@@ -931,6 +931,10 @@ class Generator:
             raise CaseError("start of packet with no free bank and a running sink")
 
         yi, yq, erase = self.packet_samples(step, cfg)
+        weak = step.get("weak")
+        if weak:
+            for antenna in weak["antennas"]:
+                stim.weak_antenna(self.rng, yi, yq, antenna, weak.get("rms", 0.25))
         beat_list = stim.beats(yi, yq, erase)
         abort = step.get("abort")
         if abort:
@@ -993,7 +997,7 @@ class Generator:
         if step.get("excise_every_pass") or "excise_last_pass" in step:
             self.check_excisions(label or (latency or {}).get("label", ""),
                                  step.get("excise_last_pass"))
-        if "expect_flagged" in step or "expect_no_tones" in step:
+        if "expect_flagged" in step or "expect_no_tones" in step or "expect_raised" in step:
             self.check_detector(label or (latency or {}).get("label", ""), step)
 
     def beat_accesses(self, step, key, beat_list, abort_position):
@@ -1044,7 +1048,8 @@ class Generator:
         """Fails the case unless the last packet's flags and empty links are as the step says.
 
         `expect_flagged` lists the flagged tones of antennas 0 to 3 before
-        the header's saturation, and `expect_no_tones` (one 0 or 1 per link,
+        the header's saturation, `expect_raised` the tones that each antenna
+        raises by its own test, and `expect_no_tones` (one 0 or 1 per link,
         link 0 first) the links that end with NO_TONES.
         """
         if not self.block.outbox or self.block.outbox[-1].result is None:
@@ -1057,10 +1062,14 @@ class Generator:
         wanted = step.get("expect_flagged")
         if wanted is not None and list(wanted) != list(result["flagged"]):
             raise CaseError("packet %s: the model flags %s tones per antenna" % (label, result["flagged"]))
+        raised = raised_counts(packet, self.block.excision_en)
+        if "expect_raised" in step and list(step["expect_raised"]) != raised:
+            raise CaseError("packet %s: the antennas raise %s tones by their own test" % (label, raised))
         if "expect_no_tones" in step and step["expect_no_tones"] != no_tones:
             raise CaseError("packet %s: the links with NO_TONES are %s" % (label, no_tones))
-        self.comment("packet %s flags per antenna %s, NO_TONES per link %s, marks %s" % (
-            label, result["flagged"], no_tones, " ".join(detector_marks(packet, self.block.excision_en))))
+        self.comment("packet %s flags per antenna %s, raised per antenna %s, NO_TONES per link %s, "
+                     "marks %s" % (label, result["flagged"], raised, no_tones,
+                                   " ".join(detector_marks(packet, self.block.excision_en))))
 
     def op_random_packets(self, step):
         """Back-to-back packets with random configurations and tone maps."""
@@ -1368,6 +1377,20 @@ def detector_marks(packet, excision_en):
     if any(known[r].any() and not (known[r] & ~flags[r]).any() for r in range(cfg.nrx)):
         marks.append("no_tones")
     return marks
+
+
+def raised_counts(packet, excision_en):
+    """Tones that each of the four antennas raises by its own test, by the model."""
+    cfg = packet.cfg
+    counts = [0] * 4
+    if not excision_en or cfg.gamma == 0:
+        return counts
+    rx = slice(0, cfg.nrx)
+    _, figures = fixed.detect(packet.yi[:, rx], packet.yq[:, rx], packet.erase[:, rx],
+                              cfg.used(), cfg.nsym, cfg.gamma)
+    for r in range(cfg.nrx):
+        counts[r] = int(figures[r]["own"].sum())
+    return counts
 
 
 def render_expected(entries):

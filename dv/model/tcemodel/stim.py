@@ -166,6 +166,13 @@ def rail_antenna(rng, yi, yq, antenna, low=RAIL_LOW, high=RAIL_HIGH):
     yq[:, antenna] = np.where(rng.random(shape) < 0.5, low, high)
 
 
+def weak_antenna(rng, yi, yq, antenna, rms):
+    """Replaces one antenna's samples with Gaussian noise of `rms` in I and in Q, rounded."""
+    shape = yi[:, antenna].shape
+    yi[:, antenna] = np.rint(rms * rng.standard_normal(shape))
+    yq[:, antenna] = np.rint(rms * rng.standard_normal(shape))
+
+
 def noise_only(rng, cfg, rms=64.0):
     shape = (cfg.nsym, 4, cfg.size)
     yi = np.rint(rms * rng.standard_normal(shape)).astype(np.int64)

@@ -522,8 +522,10 @@ feature or check not yet built.
   antennas raise a tone at N = 64 and 13.4% at N = 512, and at 0.24 LSB
   6.1% and 27.4% (`make model MODEL_ARGS="--weak-antenna --channels
   2000"`). The other antennas' links lose 0.2 dB at N = 64 and 0.02 dB at
-  N = 512 on the packets that lose a tone, in double precision. No test
-  case has such an antenna.
+  N = 512 on the packets that lose a tone, in double precision.
+  `detect_weak_antenna` and `detect_weak_antenna_one_bank` run such an
+  antenna at N = 64 and 512, with one packet at each size whose weak
+  antenna raises a tone, and match the model exactly.
 - The detector flags the main lobe of a clean channel of equal taps spread
   over 12 or more taps at N = 64 or 32 or more at N = 512, at 2 to 8 tones
   (`make model MODEL_ARGS=--detector`, whose table also gives the NMSE).
