@@ -508,10 +508,11 @@ exercise.
        on
    * - Noise credit
      - ``noise_wait_4x4``, ``noise_credit_n64``, ``noise_credit_stalls``,
-       ``noise_credit_stalls_one_bank``
+       ``noise_credit_stalls_one_bank``, ``noise_credit_engine_idle``
      - at most 9 inverse blocks waiting for their noise result, at the
-       highest block rate of a 4x4 packet, and the credit holding jobs back
-       in 12 packets in a row (see "Unit contracts")
+       highest block rate of a 4x4 packet, the credit holding jobs back
+       in 12 packets in a row, and holds against an idle engine input with
+       the latency limit (see "Unit contracts")
 
 ``clear_meets_event`` puts a clear on every edge around an event, with
 every bit checked. With a stray beat accepted at edge t, a CLEAR_COUNTERS or
@@ -1719,12 +1720,61 @@ lose a result.
      - N = 64
      - 4
      - 64
+   * - ``noise_credit_engine_idle`` (seven packets, each alone, see below)
+     - N = 64
+     - 4
+     - 31
 
 Every figure is the same in each build that runs the case. At the end of
 every run, ``tce_tapdet`` prints the largest count since the last reset, and
 ``tce_seq`` the cycles since the last reset in which the credit held an
 inverse job back. A first run of ``make test``, with the largest count
 kept across resets, found at most 4 in every run, ``tb_tapdet`` included.
+
+A held job costs latency only if the engine input is idle while it waits.
+The testbench does not see when a job becomes ready, so ``tce_tb_credit``,
+bound into ``tce_seq`` and ``tce_xform``, measures this from the outside.
+The sequencer offers a held job in the cycle after the noise result that
+frees the credit, so every hold is the tail of a run of cycles with 9
+results owed, none returning and no inverse offer, and that run ends with a
+result and then an offer. For each such run the monitor adds up its cycles,
+those with no engine input word, and the busy cycles after the last idle one
+(the free tail). At the end of every run it prints the totals. When the hold
+count of ``tce_seq`` is larger than the free tail, a hold must have met an
+idle engine input.
+
+``noise_credit_engine_idle`` runs the formats in which the credit holds a
+job, each packet alone with the sink always ready, on every build: 4x4
+with three iterations at both prefixes, with antenna 0 erased and with
+noise alone, then 4x4 with one iteration, 4x3 with four and 3x4 with two,
+with ``BETA`` and ``GAMMA`` at 0. Each run at the limit lasts 8 to 10
+cycles, and where its engine input is idle, that is in its first one to
+four cycles and the last 4 to 8 are busy. Each packet holds jobs for 4
+cycles (7 with one iteration), within the free tail of its own runs, and
+the case holds for 31 cycles against a free tail of 100. The four packets at the latency format take
+871 cycles (775 with antenna 0 erased) against the 1,280 of the interface
+specification, the same as without holds at ``BETA`` = 0, ``GAMMA`` = 0.
+``noise_credit_n64`` (75 held, free tail 186), ``noise_credit_stalls`` (78
+and 188), ``noise_wait_4x4`` (20 and 70) and ``basic_4x4_n64`` (4 and 14)
+agree.
+
+Because a packet starts only with the engine idle and its run length does
+not depend on the data, the timing of a packet is set by its format and by
+the links that have no known tone. A search outside the repository ran one
+packet of each format at N = 64 and 128 (Nrx and Nss of 2 to 4, four
+symbols, one to four iterations, ``BETA`` 0 and 6.0), every set of one to
+three erased antennas at 4x4 and N = 64 with one to four iterations, 3x4
+and 4x4 packets with two to six used tones and a small ``BETA``, so that
+links lose every tone in an excision pass (131 of those 144 packets have
+such links), and 200 packets of random
+formats, channels, interferers and erasures. It ran 600 packets on the
+default build and the 128 with ``BETA`` at 0 on the ``EXCISION_EN`` = 0
+build, all of them bit-exact against the model. The credit held jobs only at N = 64
+with 12 or more live links and with ``BETA`` at 0 or one iteration, always
+4 or 7 cycles, and never beyond the free tail. With ``BETA`` set, a link
+waits for its noise result before its excision pass, so it never owes two.
+No pattern was found in which a held job leaves the engine input idle, and
+its cost in latency is therefore still unmeasured.
 
 ``tce_seq_noise`` still runs the sequencer harness (see "Sequencer") with the
 lemmas and properties of ``tce_seq`` assumed, as ``tce_seq_bound`` does, and

@@ -12,4 +12,5 @@ dv/tb/tce_tb_out_convert.sv
 dv/tb/tce_tb_xform_exp.sv
 dv/tb/tce_tb_refill_exp.sv
 dv/tb/tce_tb_ingest_max.sv
+dv/tb/tce_tb_credit.sv
 dv/tb/tb_top.sv

@@ -573,8 +573,12 @@ feature or check not yet built.
   never had more than 4 blocks waiting. No output or latency figure of
   `make test` changed, and
   a one-off trace comparison found the engine output unchanged in every run
-  where it held a job. No case has a held job that leaves the engine input
-  idle, and no test measures what such a pattern would cost in latency.
+  where it held a job. No held job was found that leaves the engine input
+  idle, so the latency cost of such a pattern is still unmeasured.
+  In `noise_credit_engine_idle` and in 728 single packets of a search
+  outside the repository, every hold fits in the busy engine input before
+  its release, and the 4x4 packets with three iterations and holds take 775
+  to 871 cycles against 1,280 ("Unit contracts" in the verification document).
 - Mutants M32 and M36 of the jammed-tone detector survive every test and
   are waived, the only two waivers the table allows. Both only add writes of
   GAMMA Pkept that the second scan never reads, so we believe they are
