@@ -493,8 +493,9 @@ or check not yet built, or a known weakness, with its reason.
   take them from the other antennas (5.3% of such antennas at N = 64 and
   13.4% at N = 512, `make model MODEL_ARGS="--weak-antenna --channels
   2000"`), because its censored mean is tiny and the proposed floor on it
-  was not tried. No test case has such an antenna (Verification, "Limits of
-  the detector").
+  was not tried. `detect_weak_antenna` and `detect_weak_antenna_one_bank`
+  run such an antenna raising a tone at N = 64 and 512 (Verification,
+  "Limits of the detector").
 - The detector flags 2 to 8 tones of the main lobe of a clean channel of 12
   or more equal taps at N = 64, or 32 or more at N = 512, and loses its
   estimate (`make model MODEL_ARGS=--detector`), because the lobe is wider
@@ -530,8 +531,9 @@ or check not yet built, or a known weakness, with its reason.
   because an offered job cannot be withdrawn, so it holds jobs back in
   ordinary 4x4 packets at N = 64 (75 cycles in `noise_credit_n64`, `make
   test`), although tapdet never had more than 4 blocks waiting in any run.
-  No case has a held job that leaves the engine input idle, and no test
-  measures what that would cost in latency (Verification, "Unit
+  No held job that leaves the engine input idle was found, in
+  `noise_credit_engine_idle` or in 728 single packets of a search, so what
+  such a hold would cost in latency is unmeasured (Verification, "Unit
   contracts").
 - Mutants M32 and M36 of the jammed-tone detector survive every test and
   are waived, the only two waivers the table allows, because their eqy
