@@ -1226,18 +1226,22 @@ One run, ``tce_xform_bmc``, is bounded. It runs the whole engine with its
 real stages for 64 cycles after reset, next to the engine contract proofs,
 which replace the stages by their models (see "Unit contracts"). Each
 harness but the counter proof's resets the design in its first cycle and
-lets reset come back at any later cycle. Yosys reads
-immediate assertions only, so each property is written in its harness as an
-assertion over counters and flags, and the same property runs as concurrent
-SVA in every top-level simulation (see below).
+lets reset come back at any later cycle. Most harnesses take that reset
+from ``formal/tce_formal_start.sv``. The block exponent, refill and bank
+chain harnesses are read without their assertions, so they fold it into the
+input rules that their check module assumes. Yosys reads immediate
+assertions only, so each property is written in its harness as an assertion
+over counters and flags, and the same property runs as concurrent SVA in
+every top-level simulation (see below).
 
 The units are proved against the bank state machine itself. The ingest,
 output and sequencer harnesses instantiate ``tce_mem_banks`` next to the unit,
-through ``formal/tce_formal_banks.sv``, which also holds the first-cycle reset
-and the pulses that the bank proof allows, and drive the other transitions
-from free inputs restricted to those pulses. The bank proof in turn assumes that each unit sends only those
-pulses and finishes its stage in bounded time. The table shows where each of
-those assumptions is proved.
+through ``formal/tce_formal_banks.sv``, which also holds the first-cycle reset,
+the pulses that the bank proof allows and the ages of the sequencer's stages,
+and drive the other transitions from free inputs restricted to those pulses.
+The bank proof in turn assumes that each unit sends only those pulses and
+finishes its stage in bounded time. The table shows where each of those
+assumptions is proved.
 
 .. list-table::
    :header-rows: 1
@@ -1729,8 +1733,11 @@ reorder model starts a block's output 4 cycles after its last column write,
 returns N/8 consecutive words with the tag it took at that write, and is
 busy from that write to the last word. As in the exponent runs, each
 harness reads the RTL without its assertions and a check module asserts the
-harness's results. All three use k-induction at depth 2 with Bitwuzla, which
-proves them several times faster than Yices.
+harness's results. The reorder and chain check modules share
+``formal/tce_formal_check.sv``, which resets the design in the first cycle,
+assumes the input rules and asserts the lemmas and the contract. All three
+use k-induction at depth 2 with Bitwuzla, which proves them several times
+faster than Yices.
 
 * ``tce_xform_stages`` has one task per stage: the delay-feedback stage at
   each span (32, 16, 8, 4, 2 and 1, so L is the span plus 1), the lane and

@@ -53,9 +53,12 @@ module tce_bank_chain_formal
   logic                        ingest_legal;
   logic                        process_legal;
   logic                        drain_legal;
+  age_t                        start_wait;
+  age_t                        process_age;
 
   tce_formal_banks #(
-      .NUM_BANKS(NUM_BANKS)
+      .NUM_BANKS(NUM_BANKS),
+      .AGE_W    (AGE_W)
   ) u_banks (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -86,7 +89,9 @@ module tce_bank_chain_formal
       .o_checking     (checking),
       .o_ingest_legal (ingest_legal),
       .o_process_legal(process_legal),
-      .o_drain_legal  (drain_legal)
+      .o_drain_legal  (drain_legal),
+      .o_start_wait   (start_wait),
+      .o_process_age  (process_age)
   );
 
   // Packet ends, at most one per claim, and a queue only after its end
@@ -127,8 +132,6 @@ module tce_bank_chain_formal
   // Stage ages
   age_t [NUM_BANKS-1:0] close_age_r;
   age_t [NUM_BANKS-1:0] done_age_r;
-  age_t                 start_wait_r;
-  age_t                 process_age_r;
   logic [NUM_BANKS-1:0] counting;
 
   always_comb begin
@@ -147,18 +150,6 @@ module tce_bank_chain_formal
         done_age_r[b]  <= done_age_r[b] + age_t'(1);
       end
     end
-
-    if (!i_rst_n || !queued_valid || is_process != '0 || i_process_start) begin
-      start_wait_r <= '0;
-    end else begin
-      start_wait_r <= start_wait_r + age_t'(1);
-    end
-
-    if (!i_rst_n || is_process == '0 || i_process_done) begin
-      process_age_r <= '0;
-    end else begin
-      process_age_r <= process_age_r + age_t'(1);
-    end
   end
 
   // Cycles a counting bank may still take to READY: the rest of its own
@@ -170,14 +161,14 @@ module tce_bank_chain_formal
     other = 1 - b;
     wait_other = 0;
     if (is_process[other]) begin
-      wait_other = PROCESS_MAX - int'(process_age_r);
+      wait_other = PROCESS_MAX - int'(process_age);
     end else if (is_queued[other] && queued_bank == bank_t'(other)) begin
-      wait_other = START_MAX - int'(start_wait_r) + PROCESS_MAX;
+      wait_other = START_MAX - int'(start_wait) + PROCESS_MAX;
     end
     if (is_process[b]) begin
-      return PROCESS_MAX - 1 - int'(process_age_r);
+      return PROCESS_MAX - 1 - int'(process_age);
     end else if (is_queued[b]) begin
-      return wait_other == 0 ? START_MAX + PROCESS_MAX - 1 - int'(start_wait_r) :
+      return wait_other == 0 ? START_MAX + PROCESS_MAX - 1 - int'(start_wait) :
           wait_other + START_MAX + PROCESS_MAX - 1;
     end
     return CLOSE_MAX - int'(close_age_r[b]) + 2 * (START_MAX + PROCESS_MAX) - 1;
@@ -200,7 +191,7 @@ module tce_bank_chain_formal
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (counting[b] && is_ingest[b] && close_age_r[b] >= age_t'(CLOSE_MAX)) o_inputs_ok = 1'b0;
       end
-      if (start_wait_r >= age_t'(START_MAX) || process_age_r >= age_t'(PROCESS_MAX)) begin
+      if (start_wait >= age_t'(START_MAX) || process_age >= age_t'(PROCESS_MAX)) begin
         o_inputs_ok = 1'b0;
       end
     end
@@ -209,8 +200,8 @@ module tce_bank_chain_formal
   // Lemmas: the ages of the stages and the order of the banks
   always_comb begin
     o_lemmas_ok = (is_process & (is_process - 1'b1)) == '0
-        && (is_process != '0 || process_age_r == '0)
-        && (start_wait_r == '0 || (queued_valid && is_process == '0))
+        && (is_process != '0 || process_age == '0)
+        && (start_wait == '0 || (queued_valid && is_process == '0))
         && (!claimed_r || newest_r == u_banks.u_banks.g_two.newest_r)
         && (claimed_r || bank_state == '0);
     for (int b = 0; b < NUM_BANKS; b++) begin

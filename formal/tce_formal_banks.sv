@@ -5,7 +5,8 @@
 module tce_formal_banks
   import tce_pkg::*;
 #(
-    parameter int NUM_BANKS = 2
+    parameter int NUM_BANKS = 2,
+    parameter int AGE_W     = 8
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -36,7 +37,9 @@ module tce_formal_banks
     output logic                              o_checking,
     output logic                              o_ingest_legal,
     output logic                              o_process_legal,
-    output logic                              o_drain_legal
+    output logic                              o_drain_legal,
+    output logic        [    AGE_W-1:0]       o_start_wait,
+    output logic        [    AGE_W-1:0]       o_process_age
 );
 
   tce_mem_banks u_banks (
@@ -64,21 +67,16 @@ module tce_formal_banks
   );
 
   // Reset in the first cycle
-  logic started_r = 1'b0;
   logic checking_r = 1'b0;
 
-  always_ff @(posedge i_clk) begin
-    started_r  <= 1'b1;
-    checking_r <= started_r && i_rst_n;
-  end
+  tce_formal_start u_start (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_started(o_started)
+  );
 
-  always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
-  end
+  always_ff @(posedge i_clk) checking_r <= o_started && i_rst_n;
 
-  assign o_started  = started_r;
   assign o_checking = checking_r;
 
   // State summaries
@@ -91,6 +89,28 @@ module tce_formal_banks
       o_drain[b]   = o_bank_state[b] == BANK_DRAIN;
     end
   end
+
+  // Sequencer stage ages: cycles that the oldest QUEUED bank has waited with
+  // none processing, and cycles of the PROCESS bank
+  logic [AGE_W-1:0] start_wait_r;
+  logic [AGE_W-1:0] process_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_queued_valid || o_process != '0 || i_process_start) begin
+      start_wait_r <= '0;
+    end else begin
+      start_wait_r <= start_wait_r + AGE_W'(1);
+    end
+
+    if (!i_rst_n || o_process == '0 || i_process_done) begin
+      process_age_r <= '0;
+    end else begin
+      process_age_r <= process_age_r + AGE_W'(1);
+    end
+  end
+
+  assign o_start_wait = start_wait_r;
+  assign o_process_age = process_age_r;
 
   // Legal pulses: ingest, sequencer and output
   assign o_ingest_legal = !i_rst_n || ((!i_claim || o_bank_state[i_claim_bank] == BANK_FREE

@@ -7,7 +7,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top tce_ingest_detect_formal tce_pkg.sv tce_ingest_detect_pkg.sv tce_ingest_detect_near.sv tce_ingest_detect.sv tce_ingest_detect_formal.sv
+read_slang -D SYNTHESIS --top tce_ingest_detect_formal tce_pkg.sv tce_ingest_detect_pkg.sv tce_ingest_detect_near.sv tce_ingest_detect.sv tce_formal_start.sv tce_ingest_detect_formal.sv
 prep -top tce_ingest_detect_formal
 
 [files]
@@ -15,4 +15,5 @@ rtl/tce_pkg.sv
 rtl/tce_ingest_detect_pkg.sv
 rtl/tce_ingest_detect_near.sv
 rtl/tce_ingest_detect.sv
+formal/tce_formal_start.sv
 formal/tce_ingest_detect_formal.sv

@@ -215,17 +215,18 @@ module tce_ingest_detect_formal
     end
   end
 
-  // Reset in the first cycle, from an arbitrary state
-  logic started_r = 1'b0;
+  // Reset in the first cycle
+  logic started;
 
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
+  tce_formal_start u_start (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_started(started)
+  );
 
   always_comb begin
-    if (!started_r) assume (!i_rst_n);
     if (pending_r) assume (!i_start);
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       assert (!done || (pending_r && elapsed_r == bound));
       assert (!pending_r || elapsed_r <= bound);
       assert (!raw_re || pending_r);

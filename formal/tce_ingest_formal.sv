@@ -136,7 +136,9 @@ module tce_ingest_formal
       .o_checking     (checking),
       .o_ingest_legal (ingest_legal),
       .o_process_legal(process_legal),
-      .o_drain_legal  (drain_legal)
+      .o_drain_legal  (drain_legal),
+      .o_start_wait   (),
+      .o_process_age  ()
   );
 
   // Bank configuration, committed at the claim as the register block does

@@ -70,24 +70,25 @@ module tce_ingest_max_formal
       .o_stray        ()
   );
 
-  // Reset in the first cycle, from an arbitrary state
-  logic started_r = 1'b0;
+  // Reset in the first cycle
+  logic started;
 
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
+  tce_formal_start u_start (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_started(started)
+  );
 
   always_comb begin
     o_max_ok = 1'b1;
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int a = 0; a < NRX_MAX; a++) begin
-        if (started_r && 32'(meta[b].max_raw[a]) > A_MAX) o_max_ok = 1'b0;
+        if (started && 32'(meta[b].max_raw[a]) > A_MAX) o_max_ok = 1'b0;
       end
     end
   end
 
   always_comb begin
-    if (!started_r) assume (!i_rst_n);
     assert (o_max_ok);
   end
 

@@ -44,9 +44,12 @@ module tce_mem_banks_formal
   logic                              ingest_legal;
   logic                              process_legal;
   logic                              drain_legal;
+  logic        [    AGE_W-1:0]       start_wait;
+  logic        [    AGE_W-1:0]       process_age;
 
   tce_formal_banks #(
-      .NUM_BANKS(NUM_BANKS)
+      .NUM_BANKS(NUM_BANKS),
+      .AGE_W    (AGE_W)
   ) u_banks (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -77,7 +80,9 @@ module tce_mem_banks_formal
       .o_checking     (checking),
       .o_ingest_legal (ingest_legal),
       .o_process_legal(process_legal),
-      .o_drain_legal  (drain_legal)
+      .o_drain_legal  (drain_legal),
+      .o_start_wait   (start_wait),
+      .o_process_age  (process_age)
   );
 
   // Every unit sends only legal pulses
@@ -90,8 +95,6 @@ module tce_mem_banks_formal
   // PROCESS_MAX. The drain side stays free, since READY already counts as done.
   logic [NUM_BANKS-1:0][AGE_W-1:0] ingest_age_r;
   logic [NUM_BANKS-1:0][AGE_W-1:0] packet_age_r;
-  logic [AGE_W-1:0] start_wait_r;
-  logic [AGE_W-1:0] process_age_r;
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -110,18 +113,6 @@ module tce_mem_banks_formal
         packet_age_r[b] <= packet_age_r[b] + AGE_W'(1);
       end
     end
-
-    if (!i_rst_n || !queued_valid || is_process != '0 || i_process_start) begin
-      start_wait_r <= '0;
-    end else begin
-      start_wait_r <= start_wait_r + AGE_W'(1);
-    end
-
-    if (!i_rst_n || is_process == '0 || i_process_done) begin
-      process_age_r <= '0;
-    end else begin
-      process_age_r <= process_age_r + AGE_W'(1);
-    end
   end
 
   always_comb begin
@@ -129,8 +120,8 @@ module tce_mem_banks_formal
       for (int b = 0; b < NUM_BANKS; b++) begin
         assume (ingest_age_r[b] < AGE_W'(INGEST_MAX));
       end
-      assume (start_wait_r < AGE_W'(START_MAX));
-      assume (process_age_r < AGE_W'(PROCESS_MAX));
+      assume (start_wait < AGE_W'(START_MAX));
+      assume (process_age < AGE_W'(PROCESS_MAX));
     end
   end
 

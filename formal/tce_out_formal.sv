@@ -155,7 +155,9 @@ module tce_out_formal
       .o_checking     (checking_r),
       .o_ingest_legal (ingest_legal),
       .o_process_legal(process_legal),
-      .o_drain_legal  (drain_legal)
+      .o_drain_legal  (drain_legal),
+      .o_start_wait   (),
+      .o_process_age  ()
   );
 
   // Ingest and sequencer, as the bank proof allows them

@@ -8,12 +8,13 @@ smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions --top tce_mem_banks tce_pkg.sv tce_mem_banks.sv
-read_slang -D SYNTHESIS --top tce_seq_formal tce_pkg.sv tce_seq.sv tce_formal_banks.sv tce_seq_formal.sv
+read_slang -D SYNTHESIS --top tce_seq_formal tce_pkg.sv tce_seq.sv tce_formal_start.sv tce_formal_banks.sv tce_seq_formal.sv
 prep -top tce_seq_formal
 
 [files]
 rtl/tce_pkg.sv
 rtl/tce_mem_banks.sv
 rtl/tce_seq.sv
+formal/tce_formal_start.sv
 formal/tce_formal_banks.sv
 formal/tce_seq_formal.sv

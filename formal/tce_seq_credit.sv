@@ -111,13 +111,13 @@ module tce_seq_credit
   );
 
   // Reset in the first cycle
-  logic started_r = 1'b0;
+  logic started;
 
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
+  tce_formal_start u_start (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_started(started)
+  );
 
   // Engine framing, decoded as tapdet decodes it
   logic open_r;
@@ -173,7 +173,7 @@ module tce_seq_credit
   // waiting block, so the count that the tapdet noise proof assumes stays
   // within PENDING_MAX
   always_comb begin
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       assert (COUNT_W'(u_seq.noise_owed_r) ==
               offered + accepted_r + COUNT_W'(open_r && open_inverse_r) + waiting_r);
       assert (u_seq.noise_owed_r <= 4'(PENDING_MAX));

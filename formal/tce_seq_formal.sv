@@ -143,7 +143,9 @@ module tce_seq_formal
       .o_checking     (),
       .o_ingest_legal (ingest_legal),
       .o_process_legal(),
-      .o_drain_legal  (drain_legal)
+      .o_drain_legal  (drain_legal),
+      .o_start_wait   (),
+      .o_process_age  ()
   );
 
   // Legal ingest and output pulses. Ingest may claim, abort or queue the

@@ -66,13 +66,13 @@ module tce_tapdet_formal
   );
 
   // Reset in the first cycle
-  logic started_r = 1'b0;
+  logic started;
 
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
+  tce_formal_start u_start (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_started(started)
+  );
 
   // Engine framing
   logic              open_r;
@@ -125,7 +125,7 @@ module tce_tapdet_formal
 
 `ifdef CHECK_DECISION
   always_comb begin
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       assert (decision_valid == end_line_r[DECISION_LATENCY-1]);
       if (decision_valid) assert (decision.link == link_line_r[DECISION_LATENCY-1]);
     end
@@ -209,7 +209,7 @@ module tce_tapdet_formal
   end
 
   always_comb begin
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       assert (in_flight == pending_r);
       assert (u_tapdet.block_inverse_r == (open_r && open_inverse_r));
       if (open_r && open_inverse_r) assert (u_tapdet.info_hold_r.link == open_link_r);
@@ -251,7 +251,7 @@ module tce_tapdet_formal
 
 `ifdef CHECK_ANTENNA
   always_comb begin
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       assert (!antenna_valid || antenna_open_r);
       assert (antenna_wait_r < GAP_W'(ANTENNA_MAX));
     end

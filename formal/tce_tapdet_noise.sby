@@ -8,7 +8,7 @@ smtbmc --basecase yices
 smtbmc --induction bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D CHECK_NOISE --top tce_tapdet_formal tce_pkg.sv tce_tapdet_div.sv tce_tapdet_noise.sv tce_tapdet_antenna.sv tce_tapdet.sv tce_tapdet_formal.sv
+read_slang -D SYNTHESIS -D CHECK_NOISE --top tce_tapdet_formal tce_pkg.sv tce_tapdet_div.sv tce_tapdet_noise.sv tce_tapdet_antenna.sv tce_tapdet.sv tce_formal_start.sv tce_tapdet_formal.sv
 prep -top tce_tapdet_formal
 flatten
 memory_map
@@ -22,4 +22,5 @@ rtl/tce_tapdet_div.sv
 rtl/tce_tapdet_noise.sv
 rtl/tce_tapdet_antenna.sv
 rtl/tce_tapdet.sv
+formal/tce_formal_start.sv
 formal/tce_tapdet_formal.sv

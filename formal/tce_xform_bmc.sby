@@ -8,7 +8,7 @@ abc bmc3
 
 [script]
 read_slang --ignore-assertions -U SYNTHESIS --top tce_xform tce_pkg.sv tce_twiddle_pkg.sv tce_xform_pkg.sv tce_rf_2p.sv tce_xform_w8.sv tce_xform_sdf.sv tce_xform_rotate.sv tce_xform_cross.sv tce_xform_reorder.sv tce_xform.sv
-read_slang --top tce_xform_formal tce_pkg.sv tce_xform_formal.sv
+read_slang --top tce_xform_formal tce_pkg.sv tce_formal_start.sv tce_xform_formal.sv
 prep -top tce_xform_formal
 flatten
 memory_map
@@ -27,4 +27,5 @@ rtl/tce_xform_rotate.sv
 rtl/tce_xform_cross.sv
 rtl/tce_xform_reorder.sv
 rtl/tce_xform.sv
+formal/tce_formal_start.sv
 formal/tce_xform_formal.sv

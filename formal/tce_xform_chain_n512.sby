@@ -8,7 +8,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions -U SYNTHESIS --top tce_xform_chain_formal -G N_LOG=3 tce_pkg.sv tce_xform_pkg.sv tce_xform_models.sv tce_xform_stand_ins.sv tce_xform.sv tce_xform_chain_formal.sv
-read_slang --top tce_xform_chain_check tce_pkg.sv tce_xform_chain_check.sv
+read_slang --top tce_xform_chain_check tce_pkg.sv tce_formal_start.sv tce_formal_check.sv tce_xform_chain_check.sv
 prep -top tce_xform_chain_check
 flatten
 memory_map
@@ -18,6 +18,8 @@ opt -fast
 rtl/tce_pkg.sv
 rtl/tce_xform_pkg.sv
 rtl/tce_xform.sv
+formal/tce_formal_start.sv
+formal/tce_formal_check.sv
 formal/tce_xform_models.sv
 formal/tce_xform_stand_ins.sv
 formal/tce_xform_chain_formal.sv

@@ -52,13 +52,13 @@ module tce_xform_formal
   );
 
   // Reset in the first cycle
-  logic started_r = 1'b0;
+  logic started;
 
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
+  tce_formal_start u_start (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_started(started)
+  );
 
   // Input blocks, N/8 consecutive words
   logic [WORD_W:0] in_left_r;
@@ -135,7 +135,7 @@ module tce_xform_formal
   end
 
   always_comb begin
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       assert (!(out_valid && out_first) || flight_r != '0);
       assert (flight_r <= COUNT_W'(8));
       if (out_left_r != '0) assert (out_valid && !out_first);

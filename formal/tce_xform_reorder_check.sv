@@ -29,18 +29,12 @@ module tce_xform_reorder_check
       .o_contract_ok(contract_ok)
   );
 
-  // Reset in the first cycle
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-    if (i_rst_n) assume (inputs_ok);
-    if (started_r && i_rst_n) begin
-      assert (lemma_ok);
-      assert (contract_ok);
-    end
-  end
+  tce_formal_check u_check (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_inputs_ok  (inputs_ok),
+      .i_lemma_ok   (lemma_ok),
+      .i_contract_ok(contract_ok)
+  );
 
 endmodule

@@ -23,14 +23,17 @@ module tce_xform_stage_check
       .o_contract_ok(contract_ok)
   );
 
-  // Reset in the first cycle
-  logic started_r = 1'b0;
+  // Reset in the first cycle, and no input rule
+  logic started;
 
-  always_ff @(posedge i_clk) started_r <= 1'b1;
+  tce_formal_start u_start (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_started(started)
+  );
 
   always_comb begin
-    if (!started_r) assume (!i_rst_n);
-    if (started_r && i_rst_n) begin
+    if (started && i_rst_n) begin
       assert (lemma_ok);
       assert (contract_ok);
     end

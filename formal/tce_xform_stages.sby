@@ -27,7 +27,7 @@ sdf1: read_slang --ignore-assertions -U SYNTHESIS --top tce_xform_stage_formal -
 lane_twiddle: read_slang --ignore-assertions -U SYNTHESIS --top tce_xform_stage_formal -G KIND=1 -G DIST=1 tce_pkg.sv tce_twiddle_pkg.sv tce_xform_pkg.sv tce_rf_2p.sv tce_xform_w8.sv tce_xform_sdf.sv tce_xform_rotate.sv tce_xform_cross.sv tce_xform_models.sv tce_xform_stage_formal.sv
 cross_twiddle: read_slang --ignore-assertions -U SYNTHESIS --top tce_xform_stage_formal -G KIND=2 -G DIST=1 tce_pkg.sv tce_twiddle_pkg.sv tce_xform_pkg.sv tce_rf_2p.sv tce_xform_w8.sv tce_xform_sdf.sv tce_xform_rotate.sv tce_xform_cross.sv tce_xform_models.sv tce_xform_stage_formal.sv
 cross: read_slang --ignore-assertions -U SYNTHESIS --top tce_xform_stage_formal -G KIND=3 -G DIST=1 tce_pkg.sv tce_twiddle_pkg.sv tce_xform_pkg.sv tce_rf_2p.sv tce_xform_w8.sv tce_xform_sdf.sv tce_xform_rotate.sv tce_xform_cross.sv tce_xform_models.sv tce_xform_stage_formal.sv
-read_slang --top tce_xform_stage_check tce_pkg.sv tce_xform_pkg.sv tce_xform_stage_check.sv
+read_slang --top tce_xform_stage_check tce_pkg.sv tce_xform_pkg.sv tce_formal_start.sv tce_xform_stage_check.sv
 prep -top tce_xform_stage_check
 flatten
 memory_map
@@ -44,6 +44,7 @@ rtl/tce_xform_w8.sv
 rtl/tce_xform_sdf.sv
 rtl/tce_xform_rotate.sv
 rtl/tce_xform_cross.sv
+formal/tce_formal_start.sv
 formal/tce_xform_models.sv
 formal/tce_xform_stage_formal.sv
 formal/tce_xform_stage_check.sv
