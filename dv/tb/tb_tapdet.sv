@@ -5,21 +5,18 @@ module tb_tapdet;
   import tce_pkg::*;
   import tce_tb_pkg::*;
 
-  localparam int MESSAGE_LIMIT = 20;
   localparam int RESULT_TIMEOUT = 2000;
   localparam logic [15:0] COVER_HADAMARD = 16'h6ca0;
 
   // Clock and cycle count
   logic clk;
   logic rst_n = 1'b0;
-  logic [63:0] cycle = '0;
+  logic [63:0] cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
+  tce_tb_clock u_clock (
+      .o_clk  (clk),
+      .o_cycle(cycle)
+  );
 
   // Detector
   cfg_t cfg = '0;
@@ -87,9 +84,7 @@ module tb_tapdet;
   bit running = 1'b0;
 
   // Results
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-  int unsigned messages = 0;
+  tce_tb_tally u_tally ();
   int unsigned blocks = 0;
   int unsigned antenna_steps = 0;
   int decision_latency_max = 0;
@@ -99,17 +94,6 @@ module tb_tapdet;
   // Used through the inout argument of next_random, which lint does not count.
   logic [31:0] rng_state = 32'h3c6e_f372;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic void check(input bit ok, input string text);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      messages++;
-      if (messages <= MESSAGE_LIMIT) $display("FAIL %s", text);
-      else if (messages == MESSAGE_LIMIT + 1) $display("FAIL ... further failures not shown");
-    end
-  endfunction
 
   function automatic word_t junk_word();
     logic [$bits(word_t)-1:0] flat;
@@ -141,13 +125,13 @@ module tb_tapdet;
       waited++;
     end
     if (expected_decision.size() != 0 || expected_noise.size() != 0) begin
-      check(1'b0, $sformatf(
-            "%s: %0d decisions and %0d noise values missing after %0d cycles",
-            where,
-            expected_decision.size(),
-            expected_noise.size(),
-            waited
-            ));
+      u_tally.check(1'b0, $sformatf(
+                    "%s: %0d decisions and %0d noise values missing after %0d cycles",
+                    where,
+                    expected_decision.size(),
+                    expected_noise.size(),
+                    waited
+                    ));
       expected_decision.delete();
       expected_noise.delete();
       decision_label.delete();
@@ -191,7 +175,7 @@ module tb_tapdet;
       waited++;
     end
     if (!cb.antenna_valid) begin
-      check(1'b0, $sformatf("%s: no antenna result after %0d cycles", label, waited));
+      u_tally.check(1'b0, $sformatf("%s: no antenna result after %0d cycles", label, waited));
       return;
     end
 
@@ -214,16 +198,16 @@ module tb_tapdet;
         )
       };
     end
-    check(ok, $sformatf(
-          "%s: Nrx %0d Nss %0d Nsym %0d OUT_SCALE %0d no_tones %h%s",
-          label,
-          antennas,
-          cfg.nss_m1 + 1,
-          cfg.nsym_m1 + 1,
-          cfg.out_scale,
-          no_tones,
-          text
-          ));
+    u_tally.check(ok, $sformatf(
+                  "%s: Nrx %0d Nss %0d Nsym %0d OUT_SCALE %0d no_tones %h%s",
+                  label,
+                  antennas,
+                  cfg.nss_m1 + 1,
+                  cfg.nsym_m1 + 1,
+                  cfg.out_scale,
+                  no_tones,
+                  text
+                  ));
     antenna_steps++;
   endtask
 
@@ -426,7 +410,7 @@ module tb_tapdet;
     rst_n <= 1'b1;
     repeat (200) @(cb);
     quiet_expected = 1'b0;
-    check(1'b1, "");
+    u_tally.check(1'b1, "");
   endtask
 
   // Results, in order, once a rising edge has seen the reset released
@@ -437,24 +421,24 @@ module tb_tapdet;
     end else if (quiet_expected) begin
       running = cb.rst_n;
       if (cb.decision_valid || cb.noise_valid || cb.antenna_valid)
-        check(1'b0, $sformatf("cycle %0d: result after a reset in traffic", cb.cycle));
+        u_tally.check(1'b0, $sformatf("cycle %0d: result after a reset in traffic", cb.cycle));
     end else begin
       if (cb.decision_valid) begin
         if (expected_decision.size() == 0) begin
-          check(1'b0, $sformatf("cycle %0d: decision %h with none expected", cb.cycle, cb.decision
-                ));
+          u_tally.check(1'b0, $sformatf(
+                        "cycle %0d: decision %h with none expected", cb.cycle, cb.decision));
         end else begin
-          check(cb.decision == expected_decision[0], $sformatf(
-                "cycle %0d: %s decision\n  expected link %0d L %0d flags %b\n  received link %0d L %0d flags %b",
-                cb.cycle,
-                decision_label[0],
-                expected_decision[0].link,
-                expected_decision[0].taps,
-                expected_decision[0].flags,
-                cb.decision.link,
-                cb.decision.taps,
-                cb.decision.flags
-                ));
+          u_tally.check(cb.decision == expected_decision[0], $sformatf(
+                        "cycle %0d: %s decision\n  expected link %0d L %0d flags %b\n  received link %0d L %0d flags %b",
+                        cb.cycle,
+                        decision_label[0],
+                        expected_decision[0].link,
+                        expected_decision[0].taps,
+                        expected_decision[0].flags,
+                        cb.decision.link,
+                        cb.decision.taps,
+                        cb.decision.flags
+                        ));
           latency = int'(cb.cycle - decision_due[0]);
           if (latency > decision_latency_max) decision_latency_max = latency;
           void'(expected_decision.pop_front());
@@ -464,27 +448,28 @@ module tb_tapdet;
       end
       if (cb.noise_valid) begin
         if (expected_noise.size() == 0) begin
-          check(1'b0, $sformatf("cycle %0d: noise %h with none expected", cb.cycle, cb.noise));
+          u_tally.check(1'b0, $sformatf("cycle %0d: noise %h with none expected", cb.cycle, cb.noise
+                        ));
         end else begin
-          check(cb.noise == expected_noise[0], $sformatf(
-                "cycle %0d: %s noise\n  expected link %0d sigma2 %s level %s\n  received link %0d sigma2 %s level %s",
-                cb.cycle,
-                noise_label[0],
-                expected_noise[0].link,
-                float_text(
-                    expected_noise[0].sigma2
-                ),
-                float_text(
-                    expected_noise[0].level
-                ),
-                cb.noise.link,
-                float_text(
-                    cb.noise.sigma2
-                ),
-                float_text(
-                    cb.noise.level
-                )
-                ));
+          u_tally.check(cb.noise == expected_noise[0], $sformatf(
+                        "cycle %0d: %s noise\n  expected link %0d sigma2 %s level %s\n  received link %0d sigma2 %s level %s",
+                        cb.cycle,
+                        noise_label[0],
+                        expected_noise[0].link,
+                        float_text(
+                            expected_noise[0].sigma2
+                        ),
+                        float_text(
+                            expected_noise[0].level
+                        ),
+                        cb.noise.link,
+                        float_text(
+                            cb.noise.sigma2
+                        ),
+                        float_text(
+                            cb.noise.level
+                        )
+                        ));
           latency = int'(cb.cycle - noise_due[0]);
           if (latency > noise_latency_max) noise_latency_max = latency;
           void'(expected_noise.pop_front());
@@ -498,7 +483,7 @@ module tb_tapdet;
   // Watchdog
   always @(cb) begin
     if (cb.cycle >= watchdog) begin
-      failed++;
+      u_tally.failed++;
       $display("FAIL watchdog fired at cycle %0d", cb.cycle);
       finish_run();
     end
@@ -508,9 +493,7 @@ module tb_tapdet;
     $display("%0d inverse blocks, %0d antenna steps", blocks, antenna_steps);
     $display("decision at most %0d cycles and noise at most %0d cycles after the last tap",
              decision_latency_max, noise_latency_max);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1);
-    $finish;
+    u_tally.finish();
   endfunction
 
   initial begin
@@ -523,7 +506,7 @@ module tb_tapdet;
     rst_n <= 1'b1;
     @(cb);
     run_vectors(path, ok);
-    if (!ok) failed++;
+    if (!ok) u_tally.failed++;
     else reset_in_traffic();
     finish_run();
   end

@@ -1,6 +1,7 @@
 -f rtl/tce_top.f
 +incdir+dv/tb
 dv/tb/tce_tb_pkg.sv
+dv/tb/tce_tb_clock.sv
 dv/tb/tce_tb_convert_pkg.sv
 dv/tb/tce_tb_source.sv
 dv/tb/tce_tb_sink.sv

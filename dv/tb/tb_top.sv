@@ -11,14 +11,12 @@ module tb_top;
   // Clock, reset and cycle count
   logic clk;
   logic rst_n = 1'b0;
-  logic [63:0] cycle = '0;
+  logic [63:0] cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
+  tce_tb_clock u_clock (
+      .o_clk  (clk),
+      .o_cycle(cycle)
+  );
 
   // Buses
   logic                  s_tvalid;

@@ -5,19 +5,15 @@ module tb_xform;
   import tce_pkg::*;
   import tce_tb_pkg::*;
 
-  localparam int MESSAGE_LIMIT = 20;
-
   // Clock and cycle count
   logic clk;
   logic rst_n = 1'b0;
-  logic [63:0] cycle = '0;
+  logic [63:0] cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
+  tce_tb_clock u_clock (
+      .o_clk  (clk),
+      .o_cycle(cycle)
+  );
 
   // Engine
   logic [1:0] n_log = 2'd0;
@@ -90,9 +86,7 @@ module tb_xform;
   bit quiet_expected = 1'b0;
 
   // Results
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-  int unsigned messages = 0;
+  tce_tb_tally u_tally ();
   int latency_max[4] = '{default: 0};
   int latency_blocks[4] = '{default: 0};
   longint unsigned watchdog = 400000;
@@ -100,17 +94,6 @@ module tb_xform;
   // Used through the inout argument of next_random, which lint does not count.
   logic [31:0] rng_state = 32'h7f4a_7c15;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic void check(input bit ok, input string text);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      messages++;
-      if (messages <= MESSAGE_LIMIT) $display("FAIL %s", text);
-      else if (messages == MESSAGE_LIMIT + 1) $display("FAIL ... further failures not shown");
-    end
-  endfunction
 
   function automatic int words_in(input int block);
     return int'(words_of(block_n_log[block]));
@@ -270,13 +253,13 @@ module tb_xform;
       @(cb);
       waited++;
     end
-    check(blocks_finished == blocks_started && cb.idle, $sformatf(
-          "%s: engine not idle after %0d cycles, %0d of %0d blocks out",
-          where,
-          waited,
-          blocks_finished,
-          blocks_started
-          ));
+    u_tally.check(blocks_finished == blocks_started && cb.idle, $sformatf(
+                  "%s: engine not idle after %0d cycles, %0d of %0d blocks out",
+                  where,
+                  waited,
+                  blocks_finished,
+                  blocks_started
+                  ));
   endtask
 
   task automatic run_blocks();
@@ -318,8 +301,8 @@ module tb_xform;
     quiet_from = cb.cycle;
     repeat (2 * words + 40) @(cb);
     quiet_expected = 1'b0;
-    check(cb.idle, $sformatf(
-          "engine not idle %0d cycles after a reset in traffic", cb.cycle - quiet_from));
+    u_tally.check(cb.idle, $sformatf(
+                  "engine not idle %0d cycles after a reset in traffic", cb.cycle - quiet_from));
     blocks_started++;
     block_n_log.push_back(block_n_log[block]);
     block_tag.push_back(block_tag[block]);
@@ -343,17 +326,17 @@ module tb_xform;
     while (seen_started < start_cycles.size() && start_cycles[seen_started] < cb.cycle)
     seen_started++;
     if (rst_n && !quiet_expected && seen_started > blocks_finished && cb.idle)
-      check(1'b0, $sformatf(
-            "cycle %0d: o_idle high with block %0d in flight", cb.cycle, blocks_finished));
+      u_tally.check(1'b0, $sformatf(
+                    "cycle %0d: o_idle high with block %0d in flight", cb.cycle, blocks_finished));
 
     if (!rst_n || quiet_expected) begin
       if (cb.out_valid && rst_n)
-        check(1'b0, $sformatf("cycle %0d: output word after a reset in traffic", cb.cycle));
+        u_tally.check(1'b0, $sformatf("cycle %0d: output word after a reset in traffic", cb.cycle));
       out_active = 1'b0;
     end else if (cb.out_valid) begin
       block = blocks_finished;
       if (block >= blocks_started) begin
-        check(1'b0, $sformatf("cycle %0d: output word with no block in flight", cb.cycle));
+        u_tally.check(1'b0, $sformatf("cycle %0d: output word with no block in flight", cb.cycle));
       end else begin
         words = words_in(block);
 
@@ -362,38 +345,39 @@ module tb_xform;
           out_active = 1'b1;
           out_count = 0;
           gap_reported = 1'b0;
-          check(cb.out_first && cb.out_tag == block_tag[block] && cb.out_exp == block_exp[block],
-                $sformatf(
-                "cycle %0d: block %0d (%s) first word: o_first %0d, o_tag %h expected %h, o_exp %0d expected %0d",
-                cb.cycle,
-                block,
-                block_name[block],
-                cb.out_first,
-                cb.out_tag,
-                block_tag[block],
-                cb.out_exp,
-                block_exp[block]
-                ));
+          u_tally.check(
+              cb.out_first && cb.out_tag == block_tag[block] && cb.out_exp == block_exp[block],
+              $sformatf(
+              "cycle %0d: block %0d (%s) first word: o_first %0d, o_tag %h expected %h, o_exp %0d expected %0d",
+              cb.cycle,
+              block,
+              block_name[block],
+              cb.out_first,
+              cb.out_tag,
+              block_tag[block],
+              cb.out_exp,
+              block_exp[block]
+              ));
           latency = int'(cb.cycle - start_cycles[block]);
           ok = latency <= 2 * words + 32 && cb.cycle > last_in_cycle[block];
-          check(ok, $sformatf(
-                "block %0d (%s) at N = %0d: latency %0d, limit %0d",
-                block,
-                block_name[block],
-                8 * words,
-                latency,
-                2 * words + 32
-                ));
+          u_tally.check(ok, $sformatf(
+                        "block %0d (%s) at N = %0d: latency %0d, limit %0d",
+                        block,
+                        block_name[block],
+                        8 * words,
+                        latency,
+                        2 * words + 32
+                        ));
           if (latency > latency_max[block_n_log[block]]) latency_max[block_n_log[block]] = latency;
           latency_blocks[block_n_log[block]]++;
         end else if (cb.out_first) begin
-          check(1'b0, $sformatf(
-                "cycle %0d: block %0d o_first on word %0d", cb.cycle, block, out_count));
+          u_tally.check(1'b0, $sformatf(
+                        "cycle %0d: block %0d o_first on word %0d", cb.cycle, block, out_count));
         end
 
         // Every word in order from start_word, wrapping
         expected_word = (int'(block_tag[block].start_word) + out_count) % words;
-        check(
+        u_tally.check(
             int'(cb.out_word) == expected_word && cb.out_last == (out_count == words - 1) &&
               cb.out_data == output_words[block_base[block]+expected_word],
             $sformatf(
@@ -419,7 +403,7 @@ module tb_xform;
       end
     end else if (out_active && !gap_reported) begin
       gap_reported = 1'b1;
-      check(
+      u_tally.check(
           1'b0, $sformatf(
           "cycle %0d: block %0d output stops after %0d words", cb.cycle, blocks_finished, out_count
           ));
@@ -429,7 +413,7 @@ module tb_xform;
   // Watchdog
   always @(cb) begin
     if (cb.cycle >= watchdog) begin
-      failed++;
+      u_tally.failed++;
       $display("FAIL watchdog fired at cycle %0d with %0d of %0d blocks out", cb.cycle,
                blocks_finished, blocks_started);
       finish_run();
@@ -446,9 +430,7 @@ module tb_xform;
           latency_blocks[size],
           2 * (8 << size) + 32
       );
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1);
-    $finish;
+    u_tally.finish();
   endfunction
 
   initial begin
@@ -458,7 +440,7 @@ module tb_xform;
     void'($value$plusargs("watchdog=%d", watchdog));
     load(path, loaded);
     if (!loaded) begin
-      failed++;
+      u_tally.failed++;
     end else begin
       $display("%0d blocks from %s", block_count, path);
       drive_idle();
