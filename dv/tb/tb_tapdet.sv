@@ -261,13 +261,9 @@ module tb_tapdet;
     line_number = 0;
     words_left = 0;
     inverse = 1'b0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      line = strip(line);
-      if (line.len() == 0) continue;
-      void'($sscanf(line, "%s", word));
+    while (next_line(
+        fd, line_number, line, word
+    )) begin
       fields = field_count(line);
 
       // New configuration once every result of the old one is in

@@ -696,14 +696,10 @@ module tb_top;
     line_number = 0;
     ended = 1'b0;
     first = 1'b1;
-    while (!ended && $fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
+    while (!ended && next_line(
+        fd, line_number, line, command
+    )) begin
       script_line = line_number;
-      line = strip(line);
-      if (line.len() == 0) continue;
-      void'($sscanf(line, "%s", command));
 
       if (hold_pending && command != "BEAT") begin
         check(1'b0, $sformatf(

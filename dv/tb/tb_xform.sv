@@ -135,13 +135,9 @@ module tb_xform;
     size_log = 2'd0;
     in_left = 0;
     out_left = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      line = strip(line);
-      if (line.len() == 0) continue;
-      void'($sscanf(line, "%s", word));
+    while (next_line(
+        fd, line_number, line, word
+    )) begin
       fields = field_count(line);
 
       if (word == "SIZE" && fields == 2 && in_left == 0 && out_left == 0) begin

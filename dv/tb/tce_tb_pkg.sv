@@ -66,6 +66,23 @@ package tce_tb_pkg;
     return 1'b1;
   endfunction
 
+  // Next line of a vector or script file that is neither blank nor a comment,
+  // and its first word. The line is inout, so that at the end of the file it
+  // still holds the last line for the error messages.
+  function automatic bit next_line(input int fd, inout int line_number, inout string line,
+                                   output string word);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      line = strip(line);
+      if (line.len() == 0) continue;
+      void'($sscanf(line, "%s", word));
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Xorshift generator, so that every BFM has its own reproducible stream
   function automatic logic [31:0] next_random(inout logic [31:0] state);
     state = state ^ (state << 13);

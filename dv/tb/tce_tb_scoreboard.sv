@@ -112,13 +112,9 @@ module tce_tb_scoreboard
 
     line_number = 0;
     open = 1'b0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      line = strip(line);
-      if (line.len() == 0) continue;
-      void'($sscanf(line, "%s", word));
+    while (next_line(
+        fd, line_number, line, word
+    )) begin
 
       if (word == "PKT") begin
         fields = $sscanf(line, "%*s %s", kind);
