@@ -11,14 +11,12 @@ module tb_top;
   // Clock, reset and cycle count
   logic clk;
   logic rst_n = 1'b0;
-  logic [63:0] cycle = '0;
+  logic [63:0] cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
+  tce_tb_clock u_clock (
+      .o_clk  (clk),
+      .o_cycle(cycle)
+  );
 
   // Buses
   logic                  s_tvalid;
@@ -747,14 +745,10 @@ module tb_top;
     line_number = 0;
     ended = 1'b0;
     first = 1'b1;
-    while (!ended && $fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
+    while (!ended && next_line(
+        fd, line_number, line, command
+    )) begin
       script_line = line_number;
-      line = strip(line);
-      if (line.len() == 0) continue;
-      void'($sscanf(line, "%s", command));
 
       if (hold_pending && command != "BEAT") begin
         check(1'b0, $sformatf(
