@@ -552,8 +552,9 @@ Software bring-up
 The block decodes 12 address bits, so it takes a 4 KB APB window.
 ``sw/tce_regs.h`` gives byte offsets from the window's base and leaves the
 bus access to the software. Its ``_RESET`` values are those of the shadow
-registers, and every other register resets to zero ("Registers" in the
-interface specification).
+registers, ``TCE_ID_VALUE`` and ``TCE_VERSION_VALUE`` are the two constant
+registers, and every other register and table word resets to zero
+("Registers" in the interface specification).
 
 After reset the tone map is empty. A packet that starts before the first
 ``APPLY`` runs at the reset configuration (4x4 at N = 64) and leaves as its
@@ -564,8 +565,9 @@ six header beats alone, with every link flagged NO_TONES and LOW_CONF set
    release 1.0).
 2. Write ``TONE_MAP``, ``TRAINING`` and every configuration register whose
    reset value does not suit. A write with a value out of range gets
-   PSLVERR and changes nothing ("Errors on APB"). Cross-field limits are
-   checked only when a packet starts ("Configuration conflicts").
+   PSLVERR and changes nothing ("Errors on APB" in the interface
+   specification). Cross-field limits are checked only when a packet starts
+   ("Configuration conflicts" in the same document).
 3. Write ``APPLY`` in ``CTRL``. A packet whose start is accepted at or
    after the edge that completes this write uses the new set.
 4. Clear ``IRQ_STATUS`` and write ``IRQ_ENABLE``, which acts at once.
@@ -587,8 +589,9 @@ and tones 1 to 26 and 38 to 63 used:
 Here ``tce_write`` is the software's own APB write and ``training`` its
 table of quadrants, 16 tones to a word. The configuration can be changed
 the same way while packets run, because each packet keeps the set it
-started with ("Shadowing and apply"). Header beat 0 of each output packet
-repeats the configuration fields it ran with.
+started with ("Shadowing and apply" in the interface specification).
+Header beat 0 of each output packet repeats the configuration fields it ran
+with.
 
 Software that does not take the interrupt polls ``IRQ_STATUS``. DONE is
 set by each output packet and LOW_CONF by one with a low-confidence link.

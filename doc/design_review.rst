@@ -195,7 +195,8 @@ Model runs
        rest and restarts from an interpolated spectrum, so the last estimate
        had one refinement and was 22 dB worse than without the interferer.
      - high
-     - Fixed by the jammed-tone detector (last section). The earlier fix
+     - Fixed by the jammed-tone detector ("Detection before the first
+       iteration" below). The earlier fix
        (more iterations after an excising pass) was withdrawn by Q1. With
        exactly Niter iterations the model was run with each candidate rule
        at 48 channels per point, in code that is not in the repository: a
@@ -479,8 +480,10 @@ rows follow.
      - Not fixed, a known issue. A floor on the censored mean (for example
        ``Pkept >= Nsym * Nkept``) was proposed and not tried.
      - ``make model MODEL_ARGS="--weak-antenna --channels 2000"`` (known
-       issue). The nearly silent antenna of ``detect_corners`` is that of
-       D5, which raises nothing.
+       issue), and ``detect_weak_antenna`` and
+       ``detect_weak_antenna_one_bank``, in which an antenna at 0.25 LSB rms
+       raises a tone that every antenna loses. The nearly silent antenna of
+       ``detect_corners`` is that of D5, which raises nothing.
    * - E6
      - A tone with no kept neighbour 4 to 7 tones away is never raised, so a
        map that uses every eighth tone turns the detector off, and an
@@ -536,8 +539,8 @@ not in what it computes.
      - The first layout run of ``tce_mem`` ended with hold at -1,088.2 ps
        (WC) on 5,951 paths from input ports to the slot and excision
        macros, and hold repair stopped after 10,014 buffers. The clock
-       reports of that placement show two faults. Every sink of the tree
-       sat 600 to 910 ps after the clock source at BC while the port
+       reports of that placement show two faults. Every register of the
+       tree sat 600 to 910 ps after the clock source at BC while the port
        delays were counted from the source, and the macro clock pins,
        packed against the die edge in channels of 4 um, were reached up to
        515 ps after the earliest register, enough to fail hold by 200 ps on

@@ -277,7 +277,7 @@ of these aborts the packet with STREAMS.
 * Nsym is 1, 2 or 4 and two of the used cover rows (rows 0 to Nss - 1,
   columns 0 to Nsym - 1) are not orthogonal.
 * Nsym is 3 and the used cover rows are not linearly independent (see
-  "Despreading").
+  "Least squares and despreading").
 
 Estimate output
 ---------------
