@@ -397,8 +397,11 @@ Test cases
 ----------
 
 Every case names its builds and describes itself in its ``description`` key.
-The table groups them by the part of the interface specification they
-exercise.
+The 139 cases in ``dv/tests/cases`` make 264 runs, 118 on the default build,
+76 on the ``EXCISION_EN`` = 0 build and 70 on the ``NUM_BANKS`` = 1 build.
+With the model self-test, ``tb_xform`` and ``tb_tapdet``, ``make test``
+makes 267 runs. The table groups the cases by the part of the interface
+specification they exercise.
 
 .. list-table::
    :header-rows: 1
@@ -620,11 +623,13 @@ with the model bit for bit. These statements are checked by no case.
   specification). The generator refuses a reset while a packet may be
   leaving, so no case makes one.
 * A beat held valid through a reset that also meets an APB access. The
-  generator and the testbench refuse the combination.
+  testbench fails a case with any command between ``RESETHOLD`` and its
+  beats. The generator refuses a reset step with both ``source`` and
+  ``write``, but one with ``source`` and ``read`` generates with the read
+  left out and no error.
 * A clear that completes two edges before an ``IDLE_LIMIT`` abort at a limit
   of 1. That edge accepts the packet's last beat, and a write tied to it
   holds the beat back one cycle, which ends the packet early.
-
 
 Seed sweep
 ~~~~~~~~~~
@@ -724,14 +729,15 @@ Jammed-tone detector
 
 The model's detector is checked against the interface specification before
 any case uses it. The self-test works both examples of "Jammed-tone
-detector" through ``fixed.detect`` and the packet model: Nsamp, Psum, Nkept,
-Pkept, the neighbour sums of the tones the text names, the raised and
-flagged tones and the header counts (3 on all four antennas in the first,
-none in the second). It also runs the rule written out again tone by tone in
-plain integers, apart from ``fixed.detect``, on 120 random inputs (N = 64,
-128 and 512, one to four antennas and symbols, random maps and erasures,
-``GAMMA`` from 0 to 255, strong tones on some antennas) and requires the
-same flags and figures from both.
+detector" in the interface specification through ``fixed.detect`` and the
+packet model: Nsamp, Psum, Nkept, Pkept, the neighbour sums of the tones
+the text names, the raised and flagged tones and the header counts (3 on
+all four antennas in the first, none in the second). It also runs the rule
+written out again tone by tone in plain integers, apart from
+``fixed.detect``, on 120 random inputs (N = 64, 128 and 512, one to four
+antennas and symbols, random maps and erasures, ``GAMMA`` from 0 to 255,
+strong tones on some antennas) and requires the same flags and figures
+from both.
 
 Every detector case compares the output with the model bit for bit, so the
 flags reach the check through K, the interpolated tones and the header
@@ -978,8 +984,9 @@ four symbols.
      - 27.4%
 
 On the packets that lose a tone, the other antennas' links lose 0.2 dB at N
-= 64 and 0.02 dB at N = 512, in double precision. No test case has such an
-antenna.
+= 64 and 0.02 dB at N = 512, in double precision. On the RTL,
+``detect_weak_antenna`` and its one-bank version run such an antenna
+raising a tone at N = 64 and 512 (see "Jammed-tone detector" above).
 
 Running
 -------
@@ -1326,7 +1333,8 @@ Results
 
 These figures were measured by ``make test`` and ``make coverage-report``
 (the two steps of ``make coverage``) in the last ``.ci/run``, over 240 runs,
-all of them passing.
+all of them passing. The eleven cases added since then, which make 27 runs,
+were not in that run.
 
 .. list-table::
    :header-rows: 1
@@ -2917,8 +2925,8 @@ All eight are killed, and each names its cheapest failing case by the same
 rule as M32 to M43. The four ``tce_seq`` rows and M48 fail only on
 assertions (the DETECT handshake in ``tce_top``, the noise count, the flagged
 counts and the detector's test words), in 28 to 108 of the 108 default
-cases, so a short drain or register case is the cheapest. The data rows are
-caught by few cases. M49 fails six detector cases and
+cases of that time, so a short drain or register case is the cheapest. The
+data rows are caught by few cases. M49 fails six detector cases and
 ``noise_credit_stalls``, M50 four detector cases and M51 three, and
 ``detect_corners`` and ``detect_random_decisions`` catch all three rows.
 

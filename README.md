@@ -54,8 +54,9 @@ SystemVerilog for one 320 MHz clock on ASAP7.
 
 The ports, registers and the exact arithmetic are in the
 [Tundra-CE interface specification](doc/interface.rst). The unit structure
-is in [Tundra-CE design](doc/design.rst), the testbench, proofs and test
-plan in [Verification](doc/verification.rst), and the review findings in
+and the notes for placing the block in a chip are in
+[Tundra-CE design](doc/design.rst), the testbench, proofs and test plan
+in [Verification](doc/verification.rst), and the review findings in
 [Design review](doc/design_review.rst). Software sees the block through
 the register header [sw/tce_regs.h](sw/tce_regs.h).
 
@@ -97,8 +98,12 @@ formal runs (57 proofs and the bounded engine run), 50 mutant rows (47
 killed, M23 proved equivalent, M32 and M36 waived) and 240 test runs (240
 passed, 0 failed) in 24 min 48 s at `JOBS=2`, on an 8-core machine that was
 routing a 16 GB layout at the same time. Its step times were not recorded.
-The table gives them for the run before it, which had 30 mutant rows and
-223 test runs and took 14 min 43 s beside two layout runs:
+That run came before eleven of the present cases and before the formal
+harnesses and the testbenches shared their common files, and no full run
+of the present tree is recorded. Verification, "Test cases" gives the
+present count of cases and runs. The table gives the step times of the run before it, which
+had 30 mutant rows and 223 test runs and took 14 min 43 s beside two layout
+runs:
 
 | Step | Wall time | Make target |
 | --- | --- | --- |
@@ -566,8 +571,14 @@ or check not yet built, or a known weakness, with its reason.
 - A start of packet held valid through a reset (`reset_held_start`) always
   starts a packet at the reset configuration, whose tone map is empty, so
   its samples show only in the header's saturated and erased counts. No
-  case holds a beat through a reset that also meets an APB write, because
-  the generator and the testbench refuse that combination.
+  case holds a beat through a reset that also meets an APB access, and the
+  case generator drops a read given with such a reset without an error
+  (Verification, "Statements without a test").
+- No case resets the block while the output presents a beat, because the
+  generator refuses a reset while a packet may be leaving and no command
+  holds the sink on a chosen beat. An output handshake on the first reset
+  edge, and TLAST going low at a reset that meets a presented TLAST beat,
+  are therefore untested (Verification, "Statements without a test").
 - At an `IDLE_LIMIT` of 1 no clear can complete two edges before the abort
   (`idle_abort_edges`), because a write tied to the last beat's edge holds
   that beat back one cycle, which ends the packet early. Every other event
