@@ -624,9 +624,8 @@ with the model bit for bit. These statements are checked by no case.
   leaving, so no case makes one.
 * A beat held valid through a reset that also meets an APB access. The
   testbench fails a case with any command between ``RESETHOLD`` and its
-  beats. The generator refuses a reset step with both ``source`` and
-  ``write``, but one with ``source`` and ``read`` generates with the read
-  left out and no error.
+  beats, and the generator refuses a reset step with ``source`` and a
+  ``write`` or a ``read``.
 * A clear that completes two edges before an ``IDLE_LIMIT`` abort at a limit
   of 1. That edge accepts the packet's last beat, and a write tied to it
   holds the beat back one cycle, which ends the packet early.

@@ -719,8 +719,8 @@ class Generator:
         cycles = int(step.get("cycles", 4))
         if lost is None:
             raise CaseError("reset source must be held or streaming, not %s" % source)
-        if write:
-            raise CaseError("a reset takes a write or a beat on the bus, not both")
+        if write or step.get("read"):
+            raise CaseError("a reset takes an APB access or a beat on the bus, not both")
         if cycles < 2 - lost:
             raise CaseError("a held beat needs a reset of two cycles or more")
         self.block.reset()

@@ -571,9 +571,9 @@ or check not yet built, or a known weakness, with its reason.
 - A start of packet held valid through a reset (`reset_held_start`) always
   starts a packet at the reset configuration, whose tone map is empty, so
   its samples show only in the header's saturated and erased counts. No
-  case holds a beat through a reset that also meets an APB access, and the
-  case generator drops a read given with such a reset without an error
-  (Verification, "Statements without a test").
+  case holds a beat through a reset that also meets an APB access, because
+  the generator and the testbench refuse the combination (Verification,
+  "Statements without a test").
 - No case resets the block while the output presents a beat, because the
   generator refuses a reset while a packet may be leaving and no command
   holds the sink on a chosen beat. An output handshake on the first reset
