@@ -210,7 +210,10 @@ is 3,125 ps (320 MHz) and every input and output port has a maximum delay
 of 30% and a minimum delay of 5% of the period. Setup is timed at the slow
 corner (WC) and hold at the fast corner (BC). There are no timing
 exceptions and no multicycle paths. A wrapper is flattened in synthesis, and
-the other runs keep the hierarchy.
+the other runs keep the hierarchy. The core is sized for 30% utilization,
+except in `tce_xform_reorder`, which is sized for 25%. Its eight macros with
+their halos take three quarters of a core sized for 30%, and there the macro
+placer finds no legal placement (first attempt at revision c8108d4).
 
 The port delays count from the clock source until the clock tree is built.
 From then on the CTS stage counts them from the clock arrival at the unit's
@@ -329,6 +332,10 @@ table.
 | `tce_refill_threshold` | 3,907 | 520 | 31.3% | 975.4 / 0.0 | 50.4 / 0.0 | 0 | 0 | 2.0 GB | 11 min |
 | `tce_refill_forward` | 1,938 | 469 | 35.6% | 1548.2 / 0.0 | 29.2 / 0.0 | 0 | 0 | 1.7 GB | 9 min |
 | `tce_mem` | 25,856 and 25 macros | 63,150 | 31.4% | 1044.1 / 0.0 | 12.6 / 0.0 | 0 | 0 | 21.4 GB | 130 min |
+| `tce_layout_cross` | 9,800 | 1,424 | 31.7% | 1190.5 / 0.0 | 27.2 / 0.0 | 0 | 0 | 3.7 GB | 38 min |
+| `tce_layout_sdf` | 14,695 and 4 macros | 2,586 | 31.8% | 1084.0 / 0.0 | 4.6 / 0.0 | 0 | 0 | 5.9 GB | 61 min |
+| `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 994.2 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.0 GB | 38 min |
+| `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1244.0 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.3 GB | 35 min |
 
 The `tce_mem` row is its second attempt, at eight threads in detailed
 routing. That step was stopped once and taken up again from global
@@ -344,7 +351,6 @@ at the current revision before a release.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tce_seq` | 26,253 | 3,699 | 33.0% | 649.5 / 0.0 | 50.3 / 0.0 | 0 | 0 | 9.9 GB | 45 min |
 | `tce_out` | 19,406 | 2,701 | 33.9% | 1050.4 / 0.0 | 38.6 / 0.0 | 0 | 0 | 7.2 GB | 135 min |
-| `tce_layout_cross` | 9,800 | 1,426 | 31.7% | 1343.1 / 0.0 | 27.5 / 0.0 | 0 | 0 | 4.0 GB | 52 min |
 | `tce_layout_xform` | 15,171 | 4,197 | 33.9% | 1626.9 / 0.0 | 22.9 / 0.0 | 0 | 0 | 8.7 GB | 109 min |
 | `tce_layout_interp` | 17,862 | 2,677 | 31.9% | 1507.9 / 0.0 | 29.4 / 0.0 | 0 | 0 | 6.7 GB | 44 min |
 | `tce_layout_refill` | 24,141 | 3,602 | 32.2% | 947.8 / 0.0 | 27.1 / 0.0 | 0 | 0 | 8.4 GB | 40 min |
@@ -352,11 +358,8 @@ at the current revision before a release.
 | `tce_layout_near` | 28,708 | 4,073 | 31.5% | 145.1 / 0.0 | 27.0 / 0.0 | 0 | 0 | 9.5 GB | 41 min |
 | `tce_layout_detect` | 25,834 | 3,461 | 31.0% | 972.2 / 0.0 | 22.4 / 0.0 | 0 | 0 | 8.8 GB | 38 min |
 | `tce_layout_tapdet` | 30,786 | 4,210 | 31.2% | 734.1 / 0.0 | 28.9 / 0.0 | 0 | 0 | 10.6 GB | 32 min |
-| `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1394.1 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.6 GB | 76 min |
-| `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 1111.6 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.2 GB | 60 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
 | `tce_xform_reorder` | 13,217 and 8 macros | 4,009 | 31.7% | 727.8 / 0.0 | 17.1 / 0.0 | 0 | 0 | 7.1 GB | 76 min |
-| `tce_layout_sdf` | 14,695 and 4 macros | 2,688 | 33.0% | 967.2 / 0.0 | 13.4 / 0.0 | 0 | 0 | 6.0 GB | 82 min |
 | `tce_refill_excise` | 33,075 | 4,230 | 31.2% | 1407.0 / 0.0 | 43.5 / 0.0 | 0 | 0 | 10.4 GB | 170 min |
 | `tce_refill_front` | 14,892 | 2,426 | 34.6% | 1849.9 / 0.0 | 33.0 / 0.0 | 0 | 0 | 6.4 GB | 76 min |
 | `tce_refill_threshold` | 3,907 | 520 | 31.3% | 1117.5 / 0.0 | 50.4 / 0.0 | 0 | 0 | 1.9 GB | 27 min |
@@ -374,6 +377,8 @@ revision 127221d, described below. The new port reference moves the slack
 of every path that starts or ends at a port, so each figure of the second
 table may move when its run is repeated. The macro spacing changes the
 floorplans of `tce_layout_sdf` and `tce_xform_reorder` and no other row.
+The later change of `syn/config.mk` (the utilization of
+`tce_xform_reorder`) reaches that run alone.
 
 The hold repair margin of `syn/config.mk` (20 ps) was added before the
 `tce_layout_sdf` and `tce_out` rows and after the others were routed. The
