@@ -1331,9 +1331,9 @@ Results
 ~~~~~~~
 
 These figures were measured by ``make test`` and ``make coverage-report``
-(the two steps of ``make coverage``) in the last ``.ci/run``, over 240 runs,
-all of them passing. The eleven cases added since then, which make 27 runs,
-were not in that run.
+(the two steps of ``make coverage``) in the last ``.ci/run``, over 267 runs,
+all of them passing. The eleven cases added to the 240 runs before them
+left every figure and unreached point as it was.
 
 .. list-table::
    :header-rows: 1

@@ -95,13 +95,11 @@ Other targets:
 CI aims at half an hour and must end well within 120 minutes on two cores.
 The last full run of `.ci/run`, in a fresh clone with an empty HOME, ran 58
 formal runs (57 proofs and the bounded engine run), 50 mutant rows (47
-killed, M23 proved equivalent, M32 and M36 waived) and 240 test runs (240
-passed, 0 failed) in 24 min 48 s at `JOBS=2`, on an 8-core machine that was
-routing a 16 GB layout at the same time. Its step times were not recorded.
-That run came before eleven of the present cases and before the formal
-harnesses and the testbenches shared their common files, and no full run
-of the present tree is recorded. Verification, "Test cases" gives the
-present count of cases and runs. The table gives the step times of the run before it, which
+killed, M23 proved equivalent, M32 and M36 waived) and 267 test runs (267
+passed, 0 failed), with 99.9% of lines, 99.2% of branches and 71 of 71
+cover points, in 40 min 25 s at `JOBS=2`. The machine was routing two to
+five layouts on its eight cores at the same time, and the step times were
+not recorded. The table gives the step times of an earlier run, which
 had 30 mutant rows and 223 test runs and took 14 min 43 s beside two layout
 runs:
 
