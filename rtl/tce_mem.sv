@@ -372,4 +372,9 @@ module tce_mem
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_slot_rd1_en && i_slot_rd2_en && i_slot_rd1_slot == i_slot_rd2_slot));
 
+  // A read of the word being written returns undefined data from the macro
+  a_exc_read_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_exc_rd_en && i_exc_wr_en && i_exc_rd_addr == i_exc_wr_addr));
+
 endmodule

@@ -109,7 +109,7 @@ module tce_tapdet_noise
     end
   end
 
-  // Signal level, Sin / 4 with the mantissa truncated to 16 bits
+  // Signal level, Sin / 16 with the mantissa truncated to 16 bits
   always_comb begin
     if (len_sin_1 > LEN_W'(MANT_W)) begin
       level_mant = MANT_W'(sin_1 >> (len_sin_1 - LEN_W'(MANT_W)));

@@ -595,7 +595,3 @@ or check not yet built, or a known weakness, with its reason.
   the job ready outputs of `tce_refill`, `o_idle` of `tce_xform`). A
   register there would move event timing that the interface specification
   gives, so these paths are bounded by `make boundary` at synthesis only.
-- Nothing checks the excision register file of `tce_mem` for a read and a
-  write of one address in one cycle, where its simulation model returns
-  unknown data, because no assertion was written for it. A reading of the
-  refill unit's read sequencer and excision pass found no such collision.
