@@ -335,6 +335,7 @@ table.
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 994.2 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.0 GB | 38 min |
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1244.0 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.3 GB | 35 min |
 | `tce_xform_reorder` | 13,217 and 8 macros | 3,996 | 26.3% | 841.4 / 0.0 | 15.7 / 0.0 | 0 | 0 | 7.9 GB | 71 min |
+| `tce_layout_tapdet` | 30,786 | 4,168 | 30.9% | 511.3 / 0.0 | 29.3 / 0.0 | 0 | 0 | 10.7 GB | 64 min |
 
 The `tce_mem` row is its second attempt, at eight threads in detailed
 routing. That step was stopped once and taken up again from global
@@ -356,7 +357,6 @@ at the current revision before a release.
 | `tce_ingest_ls` | 28,667 | 3,365 | 30.8% | 722.5 / 0.0 | 31.1 / 0.0 | 0 | 0 | 9.3 GB | 31 min |
 | `tce_layout_near` | 28,708 | 4,073 | 31.5% | 145.1 / 0.0 | 27.0 / 0.0 | 0 | 0 | 9.5 GB | 41 min |
 | `tce_layout_detect` | 25,834 | 3,461 | 31.0% | 972.2 / 0.0 | 22.4 / 0.0 | 0 | 0 | 8.8 GB | 38 min |
-| `tce_layout_tapdet` | 30,786 | 4,210 | 31.2% | 734.1 / 0.0 | 28.9 / 0.0 | 0 | 0 | 10.6 GB | 32 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
 | `tce_refill_excise` | 33,075 | 4,230 | 31.2% | 1407.0 / 0.0 | 43.5 / 0.0 | 0 | 0 | 10.4 GB | 170 min |
 | `tce_refill_front` | 14,892 | 2,426 | 34.6% | 1849.9 / 0.0 | 33.0 / 0.0 | 0 | 0 | 6.4 GB | 76 min |
