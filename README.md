@@ -97,8 +97,8 @@ The last full run of `.ci/run`, in a fresh clone with an empty HOME, ran 58
 formal runs (57 proofs and the bounded engine run), 50 mutant rows (47
 killed, M23 proved equivalent, M32 and M36 waived) and 267 test runs (267
 passed, 0 failed), with 99.9% of lines, 99.2% of branches and 71 of 71
-cover points, in 40 min 25 s at `JOBS=2`. The machine was routing two to
-five layouts on its eight cores at the same time, and the step times were
+cover points, in 35 min 15 s at `JOBS=2`. The machine was routing two to
+three layouts on its eight cores at the same time, and the step times were
 not recorded. The table gives the step times of an earlier run, which
 had 30 mutant rows and 223 test runs and took 14 min 43 s beside two layout
 runs:
