@@ -318,10 +318,12 @@ These are the routed runs, each row as `syn/report.py` prints it after
 `make pnr UNIT=...`. Peak memory is that of the flow's largest step and wall
 time is the sum of its steps, on a machine shared with other jobs. The
 first table holds the runs routed with the current `syn/config.mk` and
-`syn/constraint.sdc` (revision c8108d4, port delays counted from the clock
-tree and macros spaced for the clock buffers). Each of them had routed
-clean before that revision too, and its earlier figures are in the second
-table.
+`syn/constraint.sdc` (port delays counted from the clock tree and macros
+spaced for the clock buffers since revision c8108d4). Their RTL is that of
+this revision, apart from one assertion of `tce_mem` and one comment added
+since, which synthesis does not see. `tce_layout_ingest` routes here for
+the first time. The second table keeps the figures of the runs that routed
+clean before revision c8108d4 and have not been repeated since.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -336,6 +338,7 @@ table.
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1244.0 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.3 GB | 35 min |
 | `tce_xform_reorder` | 13,217 and 8 macros | 3,996 | 26.3% | 841.4 / 0.0 | 15.7 / 0.0 | 0 | 0 | 7.9 GB | 71 min |
 | `tce_layout_tapdet` | 30,786 | 4,168 | 30.9% | 511.3 / 0.0 | 29.3 / 0.0 | 0 | 0 | 10.7 GB | 64 min |
+| `tce_layout_ingest` | 38,889 | 5,266 | 32.1% | 356.2 / 0.0 | 29.7 / 0.0 | 0 | 0 | 14.9 GB | 79 min |
 
 The `tce_mem` row is its second attempt, at eight threads in detailed
 routing. That step was stopped once and taken up again from global
@@ -360,36 +363,26 @@ at the current revision before a release.
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
 | `tce_refill_excise` | 33,075 | 4,230 | 31.2% | 1407.0 / 0.0 | 43.5 / 0.0 | 0 | 0 | 10.4 GB | 170 min |
 | `tce_refill_front` | 14,892 | 2,426 | 34.6% | 1849.9 / 0.0 | 33.0 / 0.0 | 0 | 0 | 6.4 GB | 76 min |
-| `tce_refill_threshold` | 3,907 | 520 | 31.3% | 1117.5 / 0.0 | 50.4 / 0.0 | 0 | 0 | 1.9 GB | 27 min |
-| `tce_refill_forward` | 1,938 | 488 | 37.0% | 1692.3 / 0.0 | 29.2 / 0.0 | 0 | 0 | 1.7 GB | 51 min |
-| `tce_refill_jobs` | 1,059 | 193 | 35.6% | 1696.6 / 0.0 | 50.8 / 0.0 | 0 | 0 | 1.3 GB | 32 min |
-| `tce_refill_reader` | 546 | 90 | 35.0% | 1883.6 / 0.0 | 44.2 / 0.0 | 0 | 0 | 1.2 GB | 6 min |
 | `tce_csr` | 37,575 | 5,759 | 32.7% | 1004.1 / 0.0 | 41.8 / 0.0 | 0 | 0 | 13.7 GB | 97 min |
 
-The detailed routing of `tce_layout_interp` was stopped once, by hand, an
+The detailed routing of `tce_layout_interp` was stopped once, an
 hour into its first attempt, and the run was taken up again from its global
 routing. Its wall time counts the second attempt only.
 
-The last flow change before revision c8108d4 was the hold margin of
-revision 127221d, described below. The new port reference moves the slack
-of every path that starts or ends at a port, so each figure of the second
-table may move when its run is repeated. The macro spacing changes the
-floorplans of `tce_layout_sdf` and `tce_xform_reorder` and no other row.
-The later change of `syn/config.mk` (the utilization of
-`tce_xform_reorder`) reaches that run alone.
+The port reference of revision c8108d4 moves the slack of every path that
+starts or ends at a port, so each figure of the second table may move when
+its run is repeated. In the first table it cost `tce_layout_tapdet` 223 ps
+of setup slack at WC and `tce_layout_sdf` 9 ps of hold slack at BC. The
+macro spacing of that revision changes the floorplans of `tce_layout_sdf`
+and `tce_xform_reorder` and no other run. The later change of
+`syn/config.mk` (the utilization of `tce_xform_reorder`) reaches that run
+alone.
 
-The hold repair margin of `syn/config.mk` (20 ps) was added before the
-`tce_layout_sdf` and `tce_out` rows and after the others were routed. The
-first run of `tce_layout_sdf` routed with no DRC violation and +1,098.8 ps of setup slack, but one hold path from
-a delay line's write counter to its register-file macro ended at -3.8 ps at
-BC. The margin was added for that, and the row above is the second run.
-
-These runs have not finished and have no figures yet. The stage given is the
-one a run had reached when the figures above were written.
-
-| `make pnr UNIT=...` | Cells | Reached |
-| --- | --- | --- |
-| `tce_layout_ingest` | 38,889 | started at revision c8108d4 and stopped in global routing, to leave the machine's memory to `tce_mem` |
+The hold repair margin of `syn/config.mk` (20 ps) came in after the first
+run of `tce_layout_sdf`, which routed with no DRC violation and +1,098.8 ps
+of setup slack but left one hold path from a delay line's write counter to
+its register-file macro at -3.8 ps at BC. Every run of the first table has
+the margin, and of the second table only `tce_out`.
 
 What `make pnr` does not cover:
 
