@@ -339,6 +339,7 @@ clean before revision c8108d4 and have not been repeated since.
 | `tce_xform_reorder` | 13,217 and 8 macros | 3,996 | 26.3% | 841.4 / 0.0 | 15.7 / 0.0 | 0 | 0 | 7.9 GB | 71 min |
 | `tce_layout_tapdet` | 30,786 | 4,168 | 30.9% | 511.3 / 0.0 | 29.3 / 0.0 | 0 | 0 | 10.7 GB | 64 min |
 | `tce_layout_ingest` | 38,889 | 5,266 | 32.1% | 356.2 / 0.0 | 29.7 / 0.0 | 0 | 0 | 14.9 GB | 79 min |
+| `tce_layout_detect` | 25,834 | 3,424 | 30.7% | 822.6 / 0.0 | 23.0 / 0.0 | 0 | 0 | 9.1 GB | 49 min |
 
 The `tce_mem` row is its second attempt, at eight threads in detailed
 routing. That step was stopped once and taken up again from global
@@ -359,7 +360,6 @@ at the current revision before a release.
 | `tce_layout_refill` | 24,141 | 3,602 | 32.2% | 947.8 / 0.0 | 27.1 / 0.0 | 0 | 0 | 8.4 GB | 40 min |
 | `tce_ingest_ls` | 28,667 | 3,365 | 30.8% | 722.5 / 0.0 | 31.1 / 0.0 | 0 | 0 | 9.3 GB | 31 min |
 | `tce_layout_near` | 28,708 | 4,073 | 31.5% | 145.1 / 0.0 | 27.0 / 0.0 | 0 | 0 | 9.5 GB | 41 min |
-| `tce_layout_detect` | 25,834 | 3,461 | 31.0% | 972.2 / 0.0 | 22.4 / 0.0 | 0 | 0 | 8.8 GB | 38 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
 | `tce_refill_excise` | 33,075 | 4,230 | 31.2% | 1407.0 / 0.0 | 43.5 / 0.0 | 0 | 0 | 10.4 GB | 170 min |
 | `tce_refill_front` | 14,892 | 2,426 | 34.6% | 1849.9 / 0.0 | 33.0 / 0.0 | 0 | 0 | 6.4 GB | 76 min |
