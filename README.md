@@ -341,6 +341,7 @@ clean before revision c8108d4 and have not been repeated since.
 | `tce_layout_ingest` | 38,889 | 5,266 | 32.1% | 356.2 / 0.0 | 29.7 / 0.0 | 0 | 0 | 14.9 GB | 79 min |
 | `tce_layout_detect` | 25,834 | 3,424 | 30.7% | 822.6 / 0.0 | 23.0 / 0.0 | 0 | 0 | 9.1 GB | 49 min |
 | `tce_ingest_ls` | 28,667 | 3,355 | 30.7% | 563.4 / 0.0 | 31.2 / 0.0 | 0 | 0 | 9.7 GB | 55 min |
+| `tce_layout_interp` | 17,862 | 2,617 | 31.2% | 1392.6 / 0.0 | 29.2 / 0.0 | 0 | 0 | 6.5 GB | 31 min |
 
 The `tce_mem` row is its second attempt, at eight threads in detailed
 routing. That step was stopped once and taken up again from global
@@ -357,7 +358,6 @@ at the current revision before a release.
 | `tce_seq` | 26,253 | 3,699 | 33.0% | 649.5 / 0.0 | 50.3 / 0.0 | 0 | 0 | 9.9 GB | 45 min |
 | `tce_out` | 19,406 | 2,701 | 33.9% | 1050.4 / 0.0 | 38.6 / 0.0 | 0 | 0 | 7.2 GB | 135 min |
 | `tce_layout_xform` | 15,171 | 4,197 | 33.9% | 1626.9 / 0.0 | 22.9 / 0.0 | 0 | 0 | 8.7 GB | 109 min |
-| `tce_layout_interp` | 17,862 | 2,677 | 31.9% | 1507.9 / 0.0 | 29.4 / 0.0 | 0 | 0 | 6.7 GB | 44 min |
 | `tce_layout_refill` | 24,141 | 3,602 | 32.2% | 947.8 / 0.0 | 27.1 / 0.0 | 0 | 0 | 8.4 GB | 40 min |
 | `tce_layout_near` | 28,708 | 4,073 | 31.5% | 145.1 / 0.0 | 27.0 / 0.0 | 0 | 0 | 9.5 GB | 41 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
