@@ -190,9 +190,10 @@ estimate before placement, with no wires and no clock tree.
 
 The whole block synthesizes to 826,770 cells (`make synth`), far more than
 one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
-most of a run's memory, from 1.2 GB for 546 cells to 10.4 GB for 33,075
+most of a run's memory, from 1.2 GB for 546 cells to 14.9 GB for 38,889
 in the runs below (0.3 to 0.6 GB per 1,000 cells in those of 13,000 cells
-or more), and its time grows with the cell count.
+or more, and 21.4 GB in `tce_mem`, whose 25 macros make a large die), and
+its time grows with the cell count.
 `make pnr UNIT=...` therefore lays out one unit, one submodule or one
 layout wrapper per run. A unit of up to about 40,000 cells is laid out whole.
 A larger unit is laid out as its submodules. Where a unit or a submodule
