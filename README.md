@@ -343,6 +343,7 @@ clean before revision c8108d4 and have not been repeated since.
 | `tce_layout_detect` | 25,834 | 3,424 | 30.7% | 822.6 / 0.0 | 23.0 / 0.0 | 0 | 0 | 9.1 GB | 49 min |
 | `tce_ingest_ls` | 28,667 | 3,355 | 30.7% | 563.4 / 0.0 | 31.2 / 0.0 | 0 | 0 | 9.7 GB | 55 min |
 | `tce_layout_interp` | 17,862 | 2,617 | 31.2% | 1392.6 / 0.0 | 29.2 / 0.0 | 0 | 0 | 6.5 GB | 31 min |
+| `tce_refill_front` | 14,892 | 2,258 | 32.2% | 1859.7 / 0.0 | 33.9 / 0.0 | 0 | 0 | 6.2 GB | 34 min |
 
 The `tce_mem` row is its second attempt, at eight threads in detailed
 routing. That step was stopped once and taken up again from global
@@ -363,7 +364,6 @@ at the current revision before a release.
 | `tce_layout_near` | 28,708 | 4,073 | 31.5% | 145.1 / 0.0 | 27.0 / 0.0 | 0 | 0 | 9.5 GB | 41 min |
 | `tce_layout_rotate` | 20,699 | 2,583 | 30.6% | 1227.5 / 0.0 | 29.4 / 0.0 | 0 | 0 | 7.3 GB | 40 min |
 | `tce_refill_excise` | 33,075 | 4,230 | 31.2% | 1407.0 / 0.0 | 43.5 / 0.0 | 0 | 0 | 10.4 GB | 170 min |
-| `tce_refill_front` | 14,892 | 2,426 | 34.6% | 1849.9 / 0.0 | 33.0 / 0.0 | 0 | 0 | 6.4 GB | 76 min |
 | `tce_csr` | 37,575 | 5,759 | 32.7% | 1004.1 / 0.0 | 41.8 / 0.0 | 0 | 0 | 13.7 GB | 97 min |
 
 The detailed routing of `tce_layout_interp` was stopped once, an
