@@ -160,6 +160,7 @@ figures of the requirements and of the design.
 | Largest count of inverse blocks waiting for their noise result in simulation, limit 9 | at most 9 | 4 (4x4, N = 64), 1 at N = 512 | `make test` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 826,770 cells, 51 macros, worst setup slack +1,046.7 ps before placement, from the PROCESS bank select to the near GAMMA product of the detector's neighbour test | `make synth` |
+| Layout of every run of the plan, ASAP7, 320 MHz, setup at WC and hold at BC | no negative slack, no router DRC violation, every net routed | 16 of 24 runs at the current flow settings, all clean, worst setup +356.2 ps (`tce_layout_ingest`) and worst hold +4.6 ps (`tce_layout_sdf`), table in the Layout section. The other 8 routed clean only with the earlier port reference (known issues) | `make pnr UNIT=...` |
 | Paths between units on the whole-block netlist, slow corner, no wires | on every path one half within 625 ps (30% of the period less 10% for the wire) | met: 0 of 15,190 driver and loader pairs fail, 3,295 untimed (unused inputs and constant bits); closest `o_pkt_done` into `tce_csr`, 989.3 and 618.4 ps | `make boundary` |
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 222,518 cells, of which the detector 144,281 (94,351 and its neighbour test 49,930), worst setup slack +201.6 ps before placement, from the PROCESS bank select to the near GAMMA product | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
@@ -452,14 +453,15 @@ and a loading half of 618.4 ps.
 Each item is a missed target, a failing test kept in the suite, a feature
 or check not yet built, or a known weakness, with its reason.
 
-- Layout (`make pnr`) has not routed every run at the current revision of
-  `syn/config.mk` and `syn/constraint.sdc`. The port delays now count from
-  the clock tree and the macros are spaced for its buffers, and the runs
-  routed before that change must be repeated. The Layout section lists
-  which runs are routed at which revision and which have not finished.
-  Release 1.0, which the `VERSION` register and `sw/tce_regs.h` already
-  give, needs every run routed at one revision with no negative slack, no
-  DRC violation and no unrouted net.
+- Layout (`make pnr`) has routed 16 of the 24 runs of the plan at the
+  current `syn/config.mk` and `syn/constraint.sdc`, all clean. The other
+  eight (`tce_seq`, `tce_out`, `tce_layout_xform`, `tce_layout_refill`,
+  `tce_layout_near`, `tce_layout_rotate`, `tce_refill_excise` and
+  `tce_csr`) routed clean only before the port delays came to count from
+  the clock tree and must be repeated (Layout section), because detailed
+  routing of the larger runs takes 10 to 21 GB and only two or three fit on
+  a 24 GB machine at a time. Release 1.0, which the `VERSION` register and
+  `sw/tce_regs.h` already give, waits for them.
 - `tce_mem` peaks at 21.4 GB in detailed routing (`make pnr UNIT=tce_mem`),
   so it must run alone on a 24 GB machine. Its first attempt failed hold
   repair (Design review, P1), and the register tree of the second, wider
