@@ -367,10 +367,6 @@ at the current revision before a release.
 | `tce_refill_excise` | 33,075 | 4,230 | 31.2% | 1407.0 / 0.0 | 43.5 / 0.0 | 0 | 0 | 10.4 GB | 170 min |
 | `tce_csr` | 37,575 | 5,759 | 32.7% | 1004.1 / 0.0 | 41.8 / 0.0 | 0 | 0 | 13.7 GB | 97 min |
 
-The detailed routing of `tce_layout_interp` was stopped once, an
-hour into its first attempt, and the run was taken up again from its global
-routing. Its wall time counts the second attempt only.
-
 The port reference of revision c8108d4 moves the slack of every path that
 starts or ends at a port, so each figure of the second table may move when
 its run is repeated. In the first table it cost `tce_layout_tapdet` 223 ps
