@@ -369,9 +369,9 @@ ports into the slot and excision macros ended at -1,088.2 ps (WC).
 The second attempt spaces the macros 16 um apart with only the 2 um next to
 each closed, so the clock buffers of the RAM pins sit in the channels. Its
 macro clock arrives at 590 to 810 ps at BC, inside the registers' 610 to
-1,050 ps, and hold repair needed 900 buffers. Its register tree spreads
-over 406 ps at BC, against 287 ps in the first placement, which is left as
-it is. It routed clean with hold at +12.6 ps at BC (``make pnr
+1,050 ps, and hold repair needed 900 buffers. Its registers see the clock
+over a wider range than the 600 to 910 ps of the first placement, which is
+left as it is. It routed clean with hold at +12.6 ps at BC (``make pnr
 UNIT=tce_mem``).
 
 Integration

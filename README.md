@@ -220,11 +220,11 @@ From then on the CTS stage counts them from the clock arrival at the unit's
 own sinks, input delays from the sink that the clock reaches first and
 output delays from the sink that it reaches last. In the block the
 registers that drive and sample a unit's ports sit on the same tree, and
-counting from the source would leave out its insertion delay, which is 600
-to 1,050 ps at BC in `tce_mem`. This way the hold checks on both sides of a
-port cover the whole spread of the tree. The setup checks on ports are
-optimistic by up to that spread (430 ps at BC and 490 ps at WC in
-`tce_mem`). Counted from the source, input setup was optimistic and output
+counting from the source would leave out its insertion delay, which is 590
+to 1,050 ps at BC at the sinks of `tce_mem`. This way the hold checks on
+both sides of a port cover the whole spread of the tree. The setup checks
+on ports are optimistic by up to that spread (460 ps at BC and 490 ps at WC
+in `tce_mem`). Counted from the source, input setup was optimistic and output
 setup pessimistic by the whole insertion delay. Macros are
 placed 16 um apart, and only the 2 um next to each macro is closed to
 standard cells, so the channels between macros can hold the clock buffers
