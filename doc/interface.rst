@@ -530,7 +530,9 @@ Nrx - 1, Nss - 1, Nsym - 1 and Niter - 1. ``PRECURSOR`` is P, the number of
 taps at the end of the impulse response that are kept as channel, and ``LMIN``
 is the minimum window Lmin. ``OUT_SCALE`` is S, the output's power-of-two
 scale. ``BETA`` is the excision threshold, where 0 disables excision.
-``LONG_RATIO`` is the echo test ratio, where 0 disables the test. ``GAMMA``
+``LONG_RATIO`` is the ratio of the echo test beyond the prefix, and 0
+disables both tests beyond the prefix (rules 1 and 2 of "Tap statistics and
+decision"). ``GAMMA``
 is the threshold of the jammed-tone detector (see "Jammed-tone detector"),
 where 0 disables the detector. It is independent of ``BETA``. Software
 that never writes ``CFG3`` runs with the detector at its reset threshold.
@@ -1066,25 +1068,62 @@ Tap statistics and decision
 
 The inverse transform gives taps h[t] at exponent e_h. The tap power is
 ``p[t] = h.I^2 + h.Q^2`` of the mantissas. The noise region is Omega = [CP, N
-- P) with ``|Omega|`` = N - P - CP taps.
+- P) with ``|Omega|`` = N - P - CP taps. Two parts of it serve the tests
+beyond the prefix. The head is [CP, 2 CP), the CP taps that follow the
+prefix. The inner region Omega' = [CP, N - P - N/16) is Omega less its last
+N/16 taps, with ``|Omega'|`` = N - P - CP - N/16 taps. Both lie inside Omega
+for every N, CP and P.
 
 * Emax is the largest p over Omega, Snoise the sum of p over Omega and Sin the
   sum of p over the other taps.
+* Shead is the sum of p over the head, Sinner the sum of p over Omega' and
+  Xmax the largest p over Omega'.
 * ``E3(i) = p[i-3] + p[i-2] + p[i-1]`` for i = 3 to CP. The hit is the
   largest i with E3(i) > 3 Emax. There may be none.
 
 The decision takes the first rule that applies:
 
-1. ``LONG_RATIO`` is not zero and ``Emax * |Omega| > LONG_RATIO * Snoise``:
+1. ``LONG_RATIO`` is not zero and
+   ``Shead * (|Omega'| + 2 CP) > 3 CP * Sinner``: L = CP, flag LONG.
+2. ``LONG_RATIO`` is not zero and ``Xmax * |Omega'| > LONG_RATIO * Sinner``:
    L = CP, flag LONG.
-2. No hit: L = Lmin, flag NOISE_ONLY.
-3. The hit is CP: L = CP, flag LONG.
-4. Snoise > Sin: L = CP, flag EXCESS.
-5. Otherwise L = max(hit, Lmin), no flag.
+3. No hit: L = Lmin, flag NOISE_ONLY.
+4. The hit is CP: L = CP, flag LONG.
+5. Snoise > Sin: L = CP, flag EXCESS.
+6. Otherwise L = max(hit, Lmin), no flag.
 
-Rule 1 separates an echo beyond the prefix from noise. A noise-only region
-has its largest tap within a few times its mean, while one strong tap in it
-carries most of Snoise.
+Every quantity is an exact integer. Shead is below 2^39 and Sinner below
+2^40, and every product above fits 49 bits unsigned.
+
+Rules 1 and 2 find a channel longer than the prefix, which the scan alone
+cannot find, because Emax is then one of the channel's own taps. Rule 1 finds
+a channel that runs on past the prefix. Written out, it says that the mean
+tap power of the head exceeds three times the mean over the rest of Omega',
+the ``|Omega'|`` - CP taps from 2 CP on. Noise spreads evenly over the taps,
+so the two means stay close on a short channel, while the late taps of a long
+one land in the head. Rule 2 finds a single echo further out. A noise-only
+region has its largest tap within a few times its mean, while one strong tap
+carries most of Sinner.
+
+Both rules leave out the last N/16 taps of Omega, just before tap 0 (or
+before the precursor window). The interpolation across a wide band of
+unknown tones leaves part of the channel there as leakage, and on the
+standard tone map at N = 512 the largest tap of Omega is tap N - 1 or N - 2
+in most links of a clean 5-tap channel. Those taps still count in Emax,
+Snoise and the noise of the link. A channel whose first taps arrive early by
+more than P taps therefore lands there too. Its taps raise Emax above every
+E3, so the link is flagged NOISE_ONLY, or EXCESS when they outweigh the
+taps inside.
+
+For example, take N = 64, CP = 16 and P = 0, so the head is taps 16 to 31,
+Omega' is taps 16 to 59 and ``|Omega'|`` + 2 CP = 76. A noise region in which
+every tap has p = 100 gives Shead = 1,600 and Sinner = 4,400, and 1,600 * 76
+= 121,600 stays below 3 * 16 * 4,400 = 211,200. Raising taps 16 to 23 to p =
+2,000 gives Shead = 16,800 and Sinner = 19,600, and 16,800 * 76 = 1,276,800
+exceeds 940,800, so rule 1 applies. With p = 10,000 on tap 40 alone instead,
+Sinner = 14,300 and Xmax * 44 = 440,000 exceeds 24 * 14,300 = 343,200 at the
+reset ``LONG_RATIO``, so rule 2 applies. A tap of p = 10,000 at tap 62 meets
+neither rule.
 
 Noise of a link
 ~~~~~~~~~~~~~~~

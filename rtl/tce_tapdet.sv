@@ -48,9 +48,12 @@ module tce_tapdet
   localparam int PAIR_W = POWER_W + 1;
   localparam int QUAD_W = POWER_W + 2;
   localparam int E3_W = POWER_W + 2;
-  localparam int ECHO_W = POWER_W + TONES_W;
-  localparam int RATIO_W = NOISE_SUM_W + 8;
   localparam int STAGES = 6;
+
+  // Tests beyond the prefix
+  localparam int HEAD_SUM_W = 39;
+  localparam int INNER_SUM_W = 40;
+  localparam int PRODUCT_W = 49;
 
   typedef struct packed {
     logic [LINK_W-1:0]  link;
@@ -70,8 +73,13 @@ module tce_tapdet
   logic [  TONES_W-1:0] tones_r;
   logic [TAP_IDX_W-1:0] cp_r;
   logic [   WORD_W-1:0] cp_words_r;
+  logic [   WORD_W-1:0] head_end_r;
   logic [  TONES_W-1:0] noise_end_r;
+  logic [  TONES_W-1:0] inner_end_r;
   logic [  TONES_W-1:0] omega_count_r;
+  logic [  TONES_W-1:0] inner_count_r;
+  logic [  TONES_W-1:0] head_weight_r;
+  logic [  TONES_W-1:0] cp_triple_r;
   logic [          3:0] log_tones_r;
 
   always_ff @(posedge i_clk) begin
@@ -80,12 +88,20 @@ module tce_tapdet
     if (i_cfg.cp_eighth) begin
       cp_r <= TAP_IDX_W'(8) << i_cfg.n_log;
       cp_words_r <= WORD_W'(1) << i_cfg.n_log;
+      head_end_r <= WORD_W'(2) << i_cfg.n_log;
     end else begin
       cp_r <= TAP_IDX_W'(16) << i_cfg.n_log;
       cp_words_r <= WORD_W'(2) << i_cfg.n_log;
+      head_end_r <= WORD_W'(4) << i_cfg.n_log;
     end
     noise_end_r   <= tones_r - TONES_W'(i_cfg.precursor);
     omega_count_r <= noise_end_r - TONES_W'(cp_r);
+
+    // Inner region ends N/16 taps before the noise region
+    inner_end_r   <= tones_r - TONES_W'(i_cfg.precursor) - (tones_r >> 4);
+    inner_count_r <= inner_end_r - TONES_W'(cp_r);
+    head_weight_r <= inner_end_r + TONES_W'(cp_r);
+    cp_triple_r   <= TONES_W'(cp_r) + TONES_W'({cp_r, 1'b0});
   end
 
   // Input register, tag and exponent come with the first word
@@ -133,6 +149,10 @@ module tce_tapdet
   logic        [STAGES:1]             last_r;
   block_info_t [STAGES:1]             info_r;
   logic        [STAGES:1][WORD_W-1:0] word_r;
+  logic        [     4:1]             head_r;
+  logic                               head_word;
+
+  assign head_word = in_word_r >= cp_words_r && in_word_r < head_end_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -149,19 +169,23 @@ module tce_tapdet
   always_ff @(posedge i_clk) begin
     info_r <= {info_r[STAGES-1:1], info_hold_r};
     word_r <= {word_r[STAGES-1:1], in_word_r};
+    head_r <= {head_r[3:1], head_word};
   end
 
   // Squares and tap regions
   logic   [LANES-1:0] omega_lane;
+  logic   [LANES-1:0] inner_lane;
   logic   [LANES-1:0] scan_lane;
   power_t [LANES-1:0] square_i_1;
   power_t [LANES-1:0] square_q_1;
   logic   [LANES-1:0] omega_1;
+  logic   [LANES-1:0] inner_1;
   logic   [LANES-1:0] scan_1;
 
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
       omega_lane[j] = {in_word_r, 3'(j)} >= cp_r && TONES_W'({in_word_r, 3'(j)}) < noise_end_r;
+      inner_lane[j] = {in_word_r, 3'(j)} >= cp_r && TONES_W'({in_word_r, 3'(j)}) < inner_end_r;
       // E3(i) needs i >= 3, and lane j of word w carries i = 8w + j + 1
       scan_lane[j]  = in_word_r < cp_words_r && (in_word_r != '0 || j >= 2);
     end
@@ -173,12 +197,14 @@ module tce_tapdet
       square_q_1[j] <= square(in_data_r[j].q);
     end
     omega_1 <= omega_lane;
+    inner_1 <= inner_lane;
     scan_1  <= scan_lane;
   end
 
   // Tap power
   power_t [LANES-1:0] power_2;
   logic   [LANES-1:0] omega_2;
+  logic   [LANES-1:0] inner_2;
   logic   [LANES-1:0] scan_2;
 
   always_ff @(posedge i_clk) begin
@@ -186,6 +212,7 @@ module tce_tapdet
       power_2[j] <= square_i_1[j] + square_q_1[j];
     end
     omega_2 <= omega_1;
+    inner_2 <= inner_1;
     scan_2  <= scan_1;
   end
 
@@ -193,8 +220,11 @@ module tce_tapdet
   power_t [        1:0]             power_prev_r;
   power_t [  LANES+1:0]             power_ext;
   power_t [  LANES-1:0]             power_omega;
+  power_t [  LANES-1:0]             power_inner;
   power_t [LANES/2-1:0]             max_3;
+  power_t [LANES/2-1:0]             xmax_3;
   logic   [LANES/2-1:0][PAIR_W-1:0] noise_3;
+  logic   [LANES/2-1:0][PAIR_W-1:0] inner_3;
   logic   [LANES/2-1:0][PAIR_W-1:0] total_3;
   logic   [  LANES-1:0][PAIR_W-1:0] run2_3;
   power_t [  LANES-1:0]             power_3;
@@ -208,6 +238,7 @@ module tce_tapdet
     power_ext = {power_2, power_prev_r};
     for (int j = 0; j < LANES; j++) begin
       power_omega[j] = omega_2[j] ? power_2[j] : '0;
+      power_inner[j] = inner_2[j] ? power_2[j] : '0;
     end
   end
 
@@ -215,6 +246,8 @@ module tce_tapdet
     for (int k = 0; k < LANES / 2; k++) begin
       max_3[k]   <= power_omega[2*k] > power_omega[2*k+1] ? power_omega[2*k] : power_omega[2*k+1];
       noise_3[k] <= PAIR_W'(power_omega[2*k]) + PAIR_W'(power_omega[2*k+1]);
+      xmax_3[k]  <= power_inner[2*k] > power_inner[2*k+1] ? power_inner[2*k] : power_inner[2*k+1];
+      inner_3[k] <= PAIR_W'(power_inner[2*k]) + PAIR_W'(power_inner[2*k+1]);
       total_3[k] <= PAIR_W'(power_2[2*k]) + PAIR_W'(power_2[2*k+1]);
     end
     for (int j = 0; j < LANES; j++) begin
@@ -226,7 +259,9 @@ module tce_tapdet
 
   // Quads and three-tap energies
   power_t [      1:0]             max_4;
+  power_t [      1:0]             xmax_4;
   logic   [      1:0][QUAD_W-1:0] noise_4;
+  logic   [      1:0][QUAD_W-1:0] inner_4;
   logic   [      1:0][QUAD_W-1:0] total_4;
   logic   [LANES-1:0][  E3_W-1:0] energy3_4;
   logic   [LANES-1:0]             scan_4;
@@ -235,6 +270,8 @@ module tce_tapdet
     for (int k = 0; k < 2; k++) begin
       max_4[k]   <= max_3[2*k] > max_3[2*k+1] ? max_3[2*k] : max_3[2*k+1];
       noise_4[k] <= QUAD_W'(noise_3[2*k]) + QUAD_W'(noise_3[2*k+1]);
+      xmax_4[k]  <= xmax_3[2*k] > xmax_3[2*k+1] ? xmax_3[2*k] : xmax_3[2*k+1];
+      inner_4[k] <= QUAD_W'(inner_3[2*k]) + QUAD_W'(inner_3[2*k+1]);
       total_4[k] <= QUAD_W'(total_3[2*k]) + QUAD_W'(total_3[2*k+1]);
     end
     for (int j = 0; j < LANES; j++) begin
@@ -245,24 +282,35 @@ module tce_tapdet
 
   // Block accumulators, each taking the last tree level of its word
   power_t                             max_word;
+  power_t                             xmax_word;
   power_t                             emax_r;
+  power_t                             xmax_r;
   logic   [NOISE_SUM_W-1:0]           snoise_r;
   logic   [NOISE_SUM_W-1:0]           stotal_r;
+  logic   [ HEAD_SUM_W-1:0]           shead_r;
+  logic   [INNER_SUM_W-1:0]           sinner_r;
   logic   [      LANES-1:0][E3_W-1:0] energy3_5;
   logic   [      LANES-1:0]           scan_5;
 
-  assign max_word = max_4[0] > max_4[1] ? max_4[0] : max_4[1];
+  assign max_word  = max_4[0] > max_4[1] ? max_4[0] : max_4[1];
+  assign xmax_word = xmax_4[0] > xmax_4[1] ? xmax_4[0] : xmax_4[1];
 
   always_ff @(posedge i_clk) begin
     if (valid_r[4]) begin
       if (first_r[4]) begin
         emax_r   <= max_word;
+        xmax_r   <= xmax_word;
         snoise_r <= NOISE_SUM_W'(noise_4[0]) + NOISE_SUM_W'(noise_4[1]);
         stotal_r <= NOISE_SUM_W'(total_4[0]) + NOISE_SUM_W'(total_4[1]);
+        sinner_r <= INNER_SUM_W'(inner_4[0]) + INNER_SUM_W'(inner_4[1]);
+        shead_r  <= head_r[4] ? HEAD_SUM_W'(noise_4[0]) + HEAD_SUM_W'(noise_4[1]) : '0;
       end else begin
         if (max_word > emax_r) emax_r <= max_word;
+        if (xmax_word > xmax_r) xmax_r <= xmax_word;
         snoise_r <= snoise_r + NOISE_SUM_W'(noise_4[0]) + NOISE_SUM_W'(noise_4[1]);
         stotal_r <= stotal_r + NOISE_SUM_W'(total_4[0]) + NOISE_SUM_W'(total_4[1]);
+        sinner_r <= sinner_r + INNER_SUM_W'(inner_4[0]) + INNER_SUM_W'(inner_4[1]);
+        if (head_r[4]) shead_r <= shead_r + HEAD_SUM_W'(noise_4[0]) + HEAD_SUM_W'(noise_4[1]);
       end
     end
     energy3_5 <= energy3_4;
@@ -274,8 +322,10 @@ module tce_tapdet
   // time the first scan word reaches the compare.
   logic [       E3_W-1:0] thresh_r;
   logic [      LANES-1:0] hit_lanes_6;
-  logic [     ECHO_W-1:0] echo_6;
-  logic [    RATIO_W-1:0] ratio_6;
+  logic [  PRODUCT_W-1:0] head_product_6;
+  logic [  PRODUCT_W-1:0] head_limit_6;
+  logic [  PRODUCT_W-1:0] peak_product_6;
+  logic [  PRODUCT_W-1:0] peak_limit_6;
   logic                   excess_6;
   logic [NOISE_SUM_W-1:0] snoise_6;
   logic [NOISE_SUM_W-1:0] sin_6;
@@ -289,8 +339,12 @@ module tce_tapdet
       hit_lanes_6[j] <= scan_5[j] && energy3_5[j] > thresh_r;
     end
     if (valid_r[5] && last_r[5]) begin
-      echo_6   <= emax_r * omega_count_r;
-      ratio_6  <= snoise_r * i_cfg.long_ratio;
+      // Tests beyond the prefix
+      head_product_6 <= shead_r * head_weight_r;
+      head_limit_6 <= sinner_r * cp_triple_r;
+      peak_product_6 <= xmax_r * inner_count_r;
+      peak_limit_6 <= sinner_r * i_cfg.long_ratio;
+
       excess_6 <= {snoise_r, 1'b0} > {1'b0, stotal_r};
       snoise_6 <= snoise_r;
       sin_6    <= stotal_r - snoise_r;
@@ -326,11 +380,15 @@ module tce_tapdet
 
   // Decision rules in order
   decision_t decision;
+  logic      beyond_prefix;
+
+  assign beyond_prefix = i_cfg.long_ratio != '0 &&
+      (head_product_6 > head_limit_6 || peak_product_6 > peak_limit_6);
 
   always_comb begin
     decision.link  = info_r[6].link;
     decision.flags = '0;
-    if (i_cfg.long_ratio != '0 && RATIO_W'(echo_6) > ratio_6) begin
+    if (beyond_prefix) begin
       decision.taps = TAP_W'(cp_r);
       decision.flags.long_channel = 1'b1;
     end else if (!hit_found_nxt) begin
@@ -416,6 +474,10 @@ module tce_tapdet
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_first |-> !block_inverse_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[5] && last_r[5] |-> stotal_r >= snoise_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[5] && last_r[5] |-> NOISE_SUM_W'(sinner_r) <= snoise_r && xmax_r <= emax_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[5] && last_r[5] |-> INNER_SUM_W'(shead_r) <= sinner_r);
 
   // Contracts of the sequencer proof. Each inverse block gets one decision,
   // exactly DECISION_LATENCY cycles after its last word, and one noise result,

@@ -327,7 +327,17 @@ module tb_tapdet;
         tag.exponent = exponent;
         tag.halve = 4'(next_random(rng_state));
         tag.start_word = WORD_W'(start_word);
-        label = $sformatf("line %0d block %0d (%s)", line_number, blocks, kind);
+        label = $sformatf(
+            "line %0d block %0d (%s, N %0d CP %0d P %0d Lmin %0d LONG_RATIO %0d)",
+            line_number,
+            blocks,
+            kind,
+            32'd64 << cfg.n_log,
+            cfg.cp_eighth ? 32'd8 << cfg.n_log : 32'd16 << cfg.n_log,
+            cfg.precursor,
+            cfg.lmin,
+            cfg.long_ratio
+        );
         block_words.delete();
         words_left = int'(words_of(cfg.n_log));
 

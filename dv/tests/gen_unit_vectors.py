@@ -8,7 +8,7 @@ import sys
 
 import numpy as np
 
-from tcemodel import fixed
+from tcemodel import algo, fixed, stim
 
 LANES = 8
 LINKS = 16
@@ -253,10 +253,14 @@ def write_config(out, cfg):
         cfg["nrx"] - 1, cfg["nss"] - 1, cfg["nsym"] - 1, cfg["niter"] - 1, cfg["out_scale"]))
 
 
-def write_tap_block(out, rng, cfg, kind, gap, link, e_h=None, known=None):
+def write_tap_block(out, rng, cfg, kind, gap, link, e_h=None, known=None, tally=None):
+    h_i, h_q = tap_block(rng, cfg["size"], cfg["cp"], cfg["precursor"], kind)
+    return write_taps(out, rng, cfg, h_i, h_q, kind, gap, link, e_h, known, tally)
+
+
+def write_taps(out, rng, cfg, h_i, h_q, label, gap, link, e_h=None, known=None, tally=None):
     size = cfg["size"]
     cp = cfg["cp"]
-    h_i, h_q = tap_block(rng, size, cp, cfg["precursor"], kind)
     if e_h is None:
         e_h = int(rng.integers(-24, 8))
     if known is None:
@@ -264,11 +268,13 @@ def write_tap_block(out, rng, cfg, kind, gap, link, e_h=None, known=None):
     result = fixed.tapdet(h_i, h_q, e_h, cfg["n_log"], cfg["cp_eighth"], cfg["precursor"],
                           cfg["lmin"], cfg["long_ratio"], known)
     out.write("BLOCK 1 %d %d %d %d %d %d %d %s\n" % (
-        e_h, gap, link, known, int(rng.integers(8)), int(rng.integers(4)), cp // LANES, kind))
+        e_h, gap, link, known, int(rng.integers(8)), int(rng.integers(4)), cp // LANES, label))
     for word in block_words(h_i, h_q):
         out.write("IN %s\n" % word)
     out.write("EXPECT %d %d %s %s\n" % (result["taps"], result["flags"],
                                          float_hex(result["sigma2"]), float_hex(result["level"])))
+    if tally is not None:
+        tally.add(cfg, h_i, h_q, result, label)
     return result
 
 
@@ -304,9 +310,509 @@ def write_antenna(out, rng, cfg):
                                         " ".join(float_hex(v) for v in expected)))
 
 
-def tapdet_vectors(rng, path):
+FLAG_NAMES = {0: "none", 1: "NOISE_ONLY", 2: "LONG", 4: "EXCESS"}
+
+
+class DecisionTally:
+    """Counts decisions by flag and by the rule that made them.
+
+    The rule is worked out here from the tap powers, and the model's statistics
+    and decision must agree with it.
+    """
+
+    def __init__(self):
+        self.flags = {}
+        self.rules = {}
+        self.boundary = {}
+
+    def add(self, cfg, h_i, h_q, result, label):
+        size, cp, precursor, ratio = cfg["size"], cfg["cp"], cfg["precursor"], cfg["long_ratio"]
+        power = [int(i) * int(i) + int(q) * int(q) for i, q in zip(h_i, h_q)]
+        inner_end = size - precursor - size // 16
+        inner = inner_end - cp
+        head = sum(power[cp:2 * cp])
+        inner_sum = sum(power[cp:inner_end])
+        inner_max = max(power[cp:inner_end])
+        noise = power[cp:size - precursor]
+        emax, snoise = max(noise), sum(noise)
+        sin = sum(power) - snoise
+        hits = [i for i in range(3, cp + 1) if sum(power[i - 3:i]) > 3 * emax]
+        hit = hits[-1] if hits else None
+
+        ours = dict(head=head, inner=inner_sum, inner_max=inner_max, emax=emax, snoise=snoise,
+                    sin=sin, hit=hit)
+        theirs = {key: result[key] for key in ours}
+        if ours != theirs:
+            fail("%s: model statistics %s, expected %s" % (label, theirs, ours))
+
+        head_margin = head * (inner + 2 * cp) - 3 * cp * inner_sum
+        echo_margin = inner_max * inner - ratio * inner_sum
+        if ratio and head_margin > 0:
+            rule, taps, flags = 1, cp, fixed.FLAG_LONG
+        elif ratio and echo_margin > 0:
+            rule, taps, flags = 2, cp, fixed.FLAG_LONG
+        elif hit is None:
+            rule, taps, flags = 3, cfg["lmin"], fixed.FLAG_NOISE_ONLY
+        elif hit == cp:
+            rule, taps, flags = 4, cp, fixed.FLAG_LONG
+        elif snoise > sin:
+            rule, taps, flags = 5, cp, fixed.FLAG_EXCESS
+        else:
+            rule, taps, flags = 6, max(hit, cfg["lmin"]), 0
+        if (taps, flags) != (result["taps"], result["flags"]):
+            fail("%s: model decided L %d flags %d, rule %d gives L %d flags %d"
+                 % (label, result["taps"], result["flags"], rule, taps, flags))
+
+        self.flags[flags] = self.flags.get(flags, 0) + 1
+        self.rules[rule] = self.rules.get(rule, 0) + 1
+        return head_margin, echo_margin, rule
+
+    def mark(self, name):
+        self.boundary[name] = self.boundary.get(name, 0) + 1
+
+    def text(self):
+        blocks = sum(self.flags.values())
+        lines = ["tapdet: %d blocks, decisions by flag: %s" % (
+            blocks, ", ".join("%s %d" % (FLAG_NAMES.get(k, str(k)), v)
+                              for k, v in sorted(self.flags.items())))]
+        lines.append("tapdet: decisions by rule: %s" % ", ".join(
+            "%d: %d" % (k, self.rules.get(k, 0)) for k in range(1, 7)))
+        lines.append("tapdet: boundary blocks: %s" % ", ".join(
+            "%s %d" % (k, v) for k, v in sorted(self.boundary.items())))
+        return "\n".join(lines)
+
+
+def fail(text):
+    print("ERROR " + text, file=sys.stderr)
+    sys.exit(1)
+
+
+# Blocks for the tests beyond the prefix
+
+MANT_MAX = 32767
+
+
+def two_squares(value):
+    """Mantissas (i, q) with i * i + q * q == value, or None."""
+    if value < 0 or value > 2 * MANT_MAX * MANT_MAX:
+        return None
+    first = np.arange(min(math.isqrt(value), MANT_MAX), -1, -1, dtype=np.int64)
+    rest = value - first * first
+    root = np.sqrt(rest.astype(np.float64)).astype(np.int64)
+    root = np.where((root + 1) * (root + 1) <= rest, root + 1, root)
+    root = np.where(root * root > rest, root - 1, root)
+    match = np.flatnonzero((root * root == rest) & (root <= MANT_MAX))
+    if not len(match):
+        return None
+    return int(first[match[0]]), int(root[match[0]])
+
+
+def two_taps(value, cap):
+    """Mantissas of two taps whose powers, each at most cap, add up to value."""
+    if value < 0:
+        return None
+    middle = value // 2
+    for step in range(4000):
+        first = middle + (step + 1) // 2 * (1 if step % 2 else -1)
+        second = value - first
+        if first < 0 or second < 0 or first > cap or second > cap:
+            continue
+        a = two_squares(first)
+        b = two_squares(second) if a else None
+        if a and b:
+            return a, b
+    return None
+
+
+class Taps:
+    """Impulse-response mantissas built tap by tap."""
+
+    def __init__(self, rng, size):
+        self.rng = rng
+        self.h_i = np.zeros(size, dtype=np.int64)
+        self.h_q = np.zeros(size, dtype=np.int64)
+
+    def put(self, tap, pair):
+        """Sets a tap to (i, q) with random signs and order, which keeps its power."""
+        i, q = pair
+        if self.rng.random() < 0.5:
+            i, q = q, i
+        self.h_i[tap] = -i if self.rng.random() < 0.5 else i
+        self.h_q[tap] = -q if self.rng.random() < 0.5 else q
+
+    def polar(self, tap, amplitude):
+        angle = self.rng.uniform(0, 2 * np.pi)
+        self.h_i[tap] = int(np.clip(np.floor(amplitude * np.cos(angle) + 0.5), -32768, 32767))
+        self.h_q[tap] = int(np.clip(np.floor(amplitude * np.sin(angle) + 0.5), -32768, 32767))
+
+    def noise(self, taps, level, spread=0.1):
+        for tap in taps:
+            self.polar(tap, level * self.rng.uniform(1 - spread, 1 + spread))
+
+    def channel(self):
+        for tap, amplitude in enumerate((20000, 14000, 9000, 5000)):
+            self.polar(tap, amplitude)
+
+    def power(self, taps):
+        return sum(int(self.h_i[t]) ** 2 + int(self.h_q[t]) ** 2 for t in taps)
+
+    def copy(self):
+        other = Taps(self.rng, len(self.h_i))
+        other.h_i[:] = self.h_i
+        other.h_q[:] = self.h_q
+        return other
+
+    def pair(self):
+        return self.h_i.copy(), self.h_q.copy()
+
+
+def regions(cfg):
+    size, cp, precursor = cfg["size"], cfg["cp"], cfg["precursor"]
+    return 2 * cp, size - precursor - size // 16, size - precursor
+
+
+def background(rng, cfg, level, with_channel):
+    """Low noise on every tap and, when asked, a short channel in the prefix."""
+    taps = Taps(rng, cfg["size"])
+    taps.noise(range(cfg["size"]), level)
+    if with_channel:
+        taps.channel()
+    return taps
+
+
+def rule1_pair(rng, cfg, shape, with_channel):
+    """Blocks with Shead (|Omega'| + 2 CP) equal to 3 CP Sinner, and one above.
+
+    Rule 1 reduces to a head mean three times the mean of the rest of Omega'.
+    Two taps of the rest make its sum a multiple that gives an integer head
+    sum, and two head taps then make the head sum exact.
+    """
+    cp = cfg["cp"]
+    head_end, inner_end, _ = regions(cfg)
+    rest = inner_end - head_end
+    level = 10 ** rng.uniform(1.5, 2.5)
+    taps = background(rng, cfg, level, with_channel)
+
+    rest_adjust = [int(t) for t in rng.choice(np.arange(head_end, inner_end), 2, replace=False)]
+    for tap in rest_adjust:
+        taps.h_i[tap] = taps.h_q[tap] = 0
+    rest_sum = taps.power(range(head_end, inner_end))
+    step = rest // math.gcd(rest, 3 * cp)
+    extra = int(2 * level * level) // step * step + (-rest_sum) % step
+    while True:
+        found = two_taps(extra, 2 * int(1.3 * level * level) + 4 * step)
+        if found:
+            break
+        extra += step
+    for tap, value in zip(rest_adjust, found):
+        taps.put(tap, value)
+    rest_sum += extra
+    if (3 * cp * rest_sum) % rest:
+        fail("rule 1 construction: rest sum %d not a multiple" % rest_sum)
+    head_sum = 3 * cp * rest_sum // rest
+
+    head_adjust = [int(t) for t in rng.choice(np.arange(cp, head_end), 2, replace=False)]
+    others = [t for t in range(cp, head_end) if t not in head_adjust]
+    if shape == "flat":
+        weights = rng.uniform(0.98, 1.02, len(others)) ** 2
+    else:
+        weights = np.exp(-2.0 * (np.asarray(others) - cp) / cp)
+    scale = head_sum * (1 - 2.0 / cp) / weights.sum()
+    mean = head_sum / cp
+    for _ in range(200):
+        for tap, weight in zip(others, weights):
+            taps.polar(tap, math.sqrt(scale * weight))
+        left = head_sum - taps.power(others)
+        at = two_taps(left, 4 * mean)
+        above = two_taps(left + 1, 4 * mean)
+        if at and above:
+            break
+        scale *= 0.99 if left < 2 * mean else 1.01
+    else:
+        fail("rule 1 construction: no head taps for a head sum of %d" % head_sum)
+
+    blocks = []
+    for found in (at, above):
+        block = taps.copy()
+        for tap, value in zip(head_adjust, found):
+            block.put(tap, value)
+        blocks.append(block.pair())
+    return blocks
+
+
+def rule2_pair(rng, cfg, with_channel):
+    """Blocks with Xmax |Omega'| equal to LONG_RATIO Sinner, and one above.
+
+    When |Omega'| is at most LONG_RATIO the rule cannot fire, and we return the
+    closest block alone, a single tap in Omega'.
+    """
+    cp, ratio = cfg["cp"], cfg["long_ratio"]
+    head_end, inner_end, _ = regions(cfg)
+    width = inner_end - cp
+
+    if ratio == 1:
+        # every tap of Omega' equal, then one of them lower by one
+        amplitude = int(rng.integers(100, 3000))
+        taps = background(rng, cfg, amplitude / 2, with_channel)
+        for tap in range(cp, inner_end):
+            taps.put(tap, (amplitude, 1))
+        above = taps.copy()
+        above.put(int(rng.integers(cp, inner_end)), (amplitude, 0))
+        return [taps.pair(), above.pair()]
+
+    # one strong tap of power LONG_RATIO^2 (a^2 + b^2) outside the head
+    unit = max(1, int(rng.integers(6000, 30000)) // ratio)
+    pair = (ratio * unit, ratio * int(rng.integers(0, unit // 2 + 1)))
+    strong = pair[0] ** 2 + pair[1] ** 2
+    position = int(rng.integers(head_end, inner_end))
+    if width <= ratio:
+        taps = background(rng, cfg, 0, with_channel)
+        taps.noise(range(inner_end, cfg["size"]), 30)
+        taps.put(position, pair)
+        return [taps.pair()]
+
+    rest_sum = strong * (width - ratio) // ratio
+    mean = rest_sum / (width - 1)
+    taps = background(rng, cfg, math.sqrt(mean), with_channel)
+    taps.put(position, pair)
+    adjust = [int(t) for t in rng.choice([t for t in range(cp, inner_end) if t != position], 2,
+                                         replace=False)]
+    others = [t for t in range(cp, inner_end) if t != position and t not in adjust]
+    scale = 1 - 2.0 / (width - 1)
+    for _ in range(200):
+        taps.noise(others, math.sqrt(mean * scale), spread=0.02)
+        left = rest_sum - taps.power(others)
+        at = two_taps(left, min(strong, 4 * mean))
+        above = two_taps(left - 1, min(strong, 4 * mean))
+        if at and above:
+            break
+        scale *= 0.99 if left < 2 * mean else 1.01
+    else:
+        fail("rule 2 construction: no taps for a sum of %d" % rest_sum)
+
+    blocks = []
+    for found in (at, above):
+        block = taps.copy()
+        for tap, value in zip(adjust, found):
+            block.put(tap, value)
+        blocks.append(block.pair())
+    return blocks
+
+
+def placed_blocks(rng, cfg):
+    """Named blocks with energy placed around the head and the end of Omega."""
+    cp = cfg["cp"]
+    head_end, inner_end, omega_end = regions(cfg)
+    level = 30
+    blocks = []
+
+    def add(name, with_channel, places, amplitude, noise_level=level):
+        taps = background(rng, cfg, noise_level, with_channel)
+        for tap in places:
+            taps.polar(tap, amplitude)
+        blocks.append((name, taps.pair()))
+
+    # end of Omega: the last N/16 taps are left out of rules 1 and 2, the tap before them is not
+    add("tail_last", True, [omega_end - 1], 12000)
+    add("tail_last2", True, [omega_end - 2], 12000)
+    add("tail_pair", True, [omega_end - 1, omega_end - 2], 6000)
+    add("tail_pair_alone", False, [omega_end - 1, omega_end - 2], 6000)
+    add("tail_pair_clean", True, [omega_end - 1, omega_end - 2], 6000, noise_level=0)
+    add("tail_first", True, [inner_end], 12000)
+    add("inner_last", True, [inner_end - 1], 12000)
+    add("inner_last_alone", False, [inner_end - 1], 3000)
+
+    # dense continuation past the prefix, equal powers
+    amplitude = int(rng.integers(2000, 12000))
+    for name, places, with_channel in (("dense_cp8", range(cp, cp + 8), True),
+                                       ("dense_head", range(cp, head_end), True),
+                                       ("dense_across", range(0, cp + 8), False)):
+        taps = background(rng, cfg, level, with_channel)
+        for tap in places:
+            taps.put(tap, (amplitude, amplitude // 3))
+        blocks.append((name, taps.pair()))
+
+    # one strong tap at the end of the head, just after it and in the middle of Omega'
+    for name, tap in (("tap_head_end", head_end - 1), ("tap_after_head", head_end),
+                      ("tap_inner_mid", (cp + inner_end) // 2)):
+        add(name, True, [tap], 8000)
+    return blocks
+
+
+def trip_blocks(rng, cfg):
+    """Blocks that trip rule 1 or 2 at a nonzero LONG_RATIO, for a LONG_RATIO of 0."""
+    blocks = []
+    rule1 = rule1_pair(rng, cfg, "flat", True)
+    blocks.append(("off_rule1_above", rule1[1]))
+    reset = dict(cfg, long_ratio=0x18)
+    rule2 = rule2_pair(rng, reset, True)
+    blocks.append(("off_rule2_above", rule2[-1]))
+    named = dict(placed_blocks(rng, cfg))
+    for name in ("dense_cp8", "dense_head", "tap_head_end", "tap_after_head", "inner_last"):
+        blocks.append(("off_" + name, named[name]))
+    return blocks
+
+
+def beyond_prefix_vectors(out, rng, tally, link_start):
+    """Directed blocks for rules 1 and 2 at every size, prefix and precursor."""
+    blocks = link_start
+
+    def send(cfg, name, pair):
+        nonlocal blocks
+        write_taps(out, rng, cfg, pair[0], pair[1], name, int(rng.integers(0, 4)),
+                   blocks % LINKS, tally=tally)
+        blocks += 1
+
+    for n_log in range(4):
+        for cp_eighth in (0, 1):
+            size = 64 << n_log
+            cp = size // 8 if cp_eighth else size // 4
+            for precursor in (0, int(rng.integers(1, 5)), cp // 2, cp):
+                def config(long_ratio):
+                    cfg = tapdet_config(rng, n_log, cp_eighth)
+                    cfg["precursor"], cfg["long_ratio"] = precursor, long_ratio
+                    write_config(out, cfg)
+                    return cfg
+
+                # rule 1 at its boundary and one above, at the reset LONG_RATIO
+                cfg = config(0x18)
+                for shape, with_channel in (("flat", False), ("decay", True)):
+                    for edge, pair in zip(("at", "above"),
+                                          rule1_pair(rng, cfg, shape, with_channel)):
+                        check_margins(tally, cfg, pair, "rule1_" + edge)
+                        send(cfg, "rule1_%s_%s" % (edge, shape), pair)
+
+                # rule 2 at its boundary and one above
+                for long_ratio in (1, 0x18, 0xFF):
+                    cfg = config(long_ratio)
+                    for with_channel in (False, True):
+                        pairs = rule2_pair(rng, cfg, with_channel)
+                        edges = ("at", "above") if len(pairs) == 2 else ("single",)
+                        for edge, pair in zip(edges, pairs):
+                            check_margins(tally, cfg, pair, "rule2_" + edge)
+                            send(cfg, "rule2_%s%s" % (edge, "_ch" if with_channel else ""), pair)
+
+                # energy placed at the end of Omega, past the prefix and as one echo
+                cfg = config(int(rng.choice([0x18, int(rng.integers(1, 256))])))
+                for name, pair in placed_blocks(rng, cfg):
+                    send(cfg, name, pair)
+
+                # the same with rules 1 and 2 off
+                cfg = config(0)
+                for name, pair in trip_blocks(rng, cfg):
+                    result = fixed.tapdet(pair[0], pair[1], 0, n_log, cp_eighth, precursor,
+                                          cfg["lmin"], 0x18, size)
+                    if result["flags"] != fixed.FLAG_LONG:
+                        fail("%s does not trip rules 1 and 2 at the reset LONG_RATIO" % name)
+                    send(cfg, name, pair)
+    return blocks
+
+
+def check_margins(tally, cfg, pair, kind):
+    """Checks that a boundary block sits where it was built to."""
+    size, cp, precursor, ratio = cfg["size"], cfg["cp"], cfg["precursor"], cfg["long_ratio"]
+    result = fixed.tapdet(pair[0], pair[1], 0, cfg["n_log"], cfg["cp_eighth"], precursor,
+                          cfg["lmin"], ratio, size)
+    inner = size - precursor - size // 16 - cp
+    head_margin = result["head"] * (inner + 2 * cp) - 3 * cp * result["inner"]
+    echo_margin = result["inner_max"] * inner - ratio * result["inner"]
+    wanted = {
+        "rule1_at": head_margin == 0 and echo_margin <= 0,
+        "rule1_above": head_margin == inner - cp and echo_margin <= 0,
+        "rule2_at": head_margin < 0 and echo_margin == 0,
+        "rule2_above": head_margin < 0 and echo_margin == ratio,
+        "rule2_single": head_margin < 0 and echo_margin <= 0,
+    }[kind]
+    if not wanted:
+        fail("%s block at N %d CP %d P %d LONG_RATIO %d: rule 1 margin %d, rule 2 margin %d"
+             % (kind, size, cp, precursor, ratio, head_margin, echo_margin))
+    tally.mark(kind)
+
+
+# Whole-link runs of the channels that motivated rules 1 and 2
+
+LINK_RUNS = [
+    # name, N_LOG, channel, SNR in dB
+    ("n64_equal24_10db", 0, "equal24", 10.0),
+    ("n64_equal24_30db", 0, "equal24", 30.0),
+    ("n512_profile5_30db", 3, "profile5", 30.0),
+    ("n64_fixed3_30db", 0, "fixed3", 30.0),
+]
+
+
+def link_response(rng, kind, size):
+    """Impulse responses of every link: (4, 4, N)."""
+    response = np.zeros((4, 4, size), dtype=complex)
+    if kind == "equal24":
+        gains = rng.standard_normal((4, 4, 24)) + 1j * rng.standard_normal((4, 4, 24))
+        response[:, :, :24] = gains * math.sqrt(1.0 / 24 / 2)
+    elif kind == "profile5":
+        response = stim.channel_taps(rng, 4, 4, 5, size)
+    else:
+        # fixed powers 1.0, 0.2 and 0.25 at taps 0, 10 and 20, which must stay clamped
+        for tap, power in ((0, 1.0), (10, 0.2), (20, 0.25)):
+            response[:, :, tap] = math.sqrt(power)
+    return response
+
+
+def link_run_vectors(out, rng, tally, link_start):
+    """Every inverse block of a 4 x 4 packet run through the model's link runner."""
+    blocks = link_start
+    summary = []
+    for name, n_log, kind, snr_db in LINK_RUNS:
+        model_cfg = algo.Config(n_log=n_log, niter=3,
+                                tone_map=stim.map_words(stim.standard_used(n_log)),
+                                training=stim.random_training(rng))
+        response = link_response(rng, kind, model_cfg.size)
+        yi, yq, erase, _ = stim.receive(rng, model_cfg, response, snr_db=snr_db)
+
+        # the link runner's own inverse blocks, taken as it hands them to the detector
+        captured = []
+        detector = fixed.tapdet
+
+        def capture(*args):
+            captured.append(args)
+            return detector(*args)
+
+        fixed.tapdet = capture
+        try:
+            packet = algo.estimate_packet(model_cfg, yi, yq, erase)
+        finally:
+            fixed.tapdet = detector
+
+        cfg = tapdet_config(rng, n_log, 0)
+        cfg.update(precursor=model_cfg.precursor, lmin=model_cfg.lmin,
+                   long_ratio=model_cfg.long_ratio, nrx=4, nss=4, nsym=4, niter=3)
+        write_config(out, cfg)
+        steps = [(index, step) for index, link in enumerate(packet["links"])
+                 for step in link["trace"]]
+        if len(steps) != len(captured):
+            fail("%s: %d trace steps for %d inverse blocks" % (name, len(steps), len(captured)))
+        flags = {}
+        tail_max = 0
+        for args, (link, step) in zip(captured, steps):
+            h_i, h_q, e_h, known = args[0], args[1], args[2], args[8]
+            label = "%s_link%d_iter%d" % (name, link, step["iteration"])
+            result = write_taps(out, rng, cfg, np.asarray(h_i), np.asarray(h_q), label,
+                                int(rng.integers(0, 3)), blocks % LINKS, e_h=e_h, known=known,
+                                tally=tally)
+            if (result["taps"], result["flags"]) != (step["taps"], step["flags"]):
+                fail("%s: link runner and detector differ" % label)
+            flags[result["flags"]] = flags.get(result["flags"], 0) + 1
+            power = np.asarray(h_i, dtype=np.int64) ** 2 + np.asarray(h_q, dtype=np.int64) ** 2
+            _, inner_end, omega_end = regions(cfg)
+            tail_max += int(power[inner_end:omega_end].max() == result["emax"])
+            blocks += 1
+        summary.append("%s %s, Emax in the last N/16 taps %d of %d" % (name, " ".join(
+            "%s %d" % (FLAG_NAMES.get(k, str(k)), v) for k, v in sorted(flags.items())),
+            tail_max, len(steps)))
+    print("tapdet: link runs, decisions by flag: " + "; ".join(summary))
+    return blocks
+
+
+def tapdet_vectors(rng, rule_rng, path):
     blocks = 0
-    flags_seen = {}
+    tally = DecisionTally()
     with open(path, "w") as out:
         out.write("# tce_tapdet vectors from gen_unit_vectors.py\n")
 
@@ -320,9 +826,8 @@ def tapdet_vectors(rng, path):
                     write_config(out, cfg)
                     for repeat in range(2):
                         block_kind = "channel" if kind == "large_lmin" else kind
-                        result = write_tap_block(out, rng, cfg, block_kind,
-                                                 int(rng.integers(0, 4)), blocks % LINKS)
-                        flags_seen[result["flags"]] = flags_seen.get(result["flags"], 0) + 1
+                        write_tap_block(out, rng, cfg, block_kind, int(rng.integers(0, 4)),
+                                        blocks % LINKS, tally=tally)
                         blocks += 1
                     write_antenna(out, rng, cfg)
 
@@ -330,7 +835,7 @@ def tapdet_vectors(rng, path):
         cfg = tapdet_config(rng, 0, 0)
         write_config(out, cfg)
         for e_h in (60, 127, -90, -128):
-            write_tap_block(out, rng, cfg, "channel", 2, blocks % LINKS, e_h=e_h)
+            write_tap_block(out, rng, cfg, "channel", 2, blocks % LINKS, e_h=e_h, tally=tally)
             blocks += 1
 
         # back to back at N = 64 with eight links in flight, forward blocks between bursts
@@ -339,7 +844,7 @@ def tapdet_vectors(rng, path):
             write_config(out, cfg)
             for link in range(8):
                 kind = str(rng.choice(TAP_KINDS[:8]))
-                write_tap_block(out, rng, cfg, kind, 0, (burst + link) % LINKS)
+                write_tap_block(out, rng, cfg, kind, 0, (burst + link) % LINKS, tally=tally)
                 blocks += 1
             for _ in range(int(rng.integers(0, 3))):
                 write_forward_block(out, rng, cfg, 0)
@@ -357,15 +862,16 @@ def tapdet_vectors(rng, path):
                             write_forward_block(out, rng, cfg, int(rng.integers(0, 3)))
                         kind = str(rng.choice(TAP_KINDS))
                         write_tap_block(out, rng, cfg, kind, int(rng.integers(0, 6)),
-                                        int(rng.integers(LINKS)))
+                                        int(rng.integers(LINKS)), tally=tally)
                         blocks += 1
                     for _ in range(4):
                         write_antenna(out, rng, cfg)
+
+        # rules 1 and 2 at their boundaries, then packets of the channels behind them
+        blocks = beyond_prefix_vectors(out, rule_rng, tally, blocks)
+        blocks = link_run_vectors(out, rule_rng, tally, blocks)
         out.write("END\n")
-    names = {0: "none", 1: "NOISE_ONLY", 2: "LONG", 4: "EXCESS"}
-    print("tapdet: %d blocks, decisions by flag: %s" % (
-        blocks, ", ".join("%s %d" % (names.get(k, str(k)), v)
-                          for k, v in sorted(flags_seen.items()))))
+    print(tally.text())
 
 
 def main():
@@ -375,7 +881,8 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     xform_vectors(np.random.default_rng(args.seed), os.path.join(args.out, "xform.txt"))
-    tapdet_vectors(np.random.default_rng(args.seed + 1), os.path.join(args.out, "tapdet.txt"))
+    tapdet_vectors(np.random.default_rng(args.seed + 1), np.random.default_rng(args.seed + 2),
+                   os.path.join(args.out, "tapdet.txt"))
 
 
 if __name__ == "__main__":

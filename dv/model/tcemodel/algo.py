@@ -204,7 +204,9 @@ def run_link_double(h_ls, known, cfg, excision_en=True):
         e3 = power[0:cp - 2] + power[1:cp - 1] + power[2:cp]
         hits = np.flatnonzero(e3 > 3 * emax)
         hit = int(hits[-1]) + 3 if len(hits) else None
-        if cfg.long_ratio and emax * omega > cfg.long_ratio * snoise:
+        head_end, inner_end = fixed.regions(size, cp, precursor)
+        if fixed.beyond_prefix(power[cp:head_end].sum(), power[cp:inner_end].sum(),
+                               power[cp:inner_end].max(), size, cp, precursor, cfg.long_ratio):
             taps, flags = cp, fixed.FLAG_LONG
         elif hit is None:
             taps, flags = cfg.lmin, fixed.FLAG_NOISE_ONLY

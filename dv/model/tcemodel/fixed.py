@@ -403,6 +403,21 @@ def signal_level(sin, e_h):
     return float_clamp(mant, ls - 20 + 2 * e_h)
 
 
+def regions(size, cp, precursor):
+    """Tap ranges of the tests beyond the prefix: head [cp, 2 cp) and inner [cp, inner_end)."""
+    return 2 * cp, size - precursor - size // 16
+
+
+def beyond_prefix(sh, sx, xmax, size, cp, precursor, long_ratio):
+    """LONG when the channel runs on past the prefix or an echo stands in the inner region."""
+    if not long_ratio:
+        return False
+    inner = size - precursor - size // 16 - cp
+    if sh * (inner + 2 * cp) > 3 * cp * sx:
+        return True
+    return xmax * inner > long_ratio * sx
+
+
 def tapdet(hi, hq, e_h, n_log, cp_eighth, precursor, lmin, long_ratio, known_count):
     size = 64 << n_log
     n = size.bit_length() - 1
@@ -417,11 +432,16 @@ def tapdet(hi, hq, e_h, n_log, cp_eighth, precursor, lmin, long_ratio, known_cou
     snoise = int(noise.sum())
     sin = int(power.sum()) - snoise
 
+    head_end, inner_end = regions(size, cp, precursor)
+    sh = int(power[cp:head_end].sum())
+    sx = int(power[cp:inner_end].sum())
+    xmax = int(power[cp:inner_end].max())
+
     e3 = power[0:cp - 2] + power[1:cp - 1] + power[2:cp]
     hits = np.flatnonzero(e3 > 3 * emax)
     hit = int(hits[-1]) + 3 if len(hits) else None
 
-    if long_ratio and emax * omega > long_ratio * snoise:
+    if beyond_prefix(sh, sx, xmax, size, cp, precursor, long_ratio):
         taps, flags = cp, FLAG_LONG
     elif hit is None:
         taps, flags = lmin, FLAG_NOISE_ONLY
@@ -435,7 +455,7 @@ def tapdet(hi, hq, e_h, n_log, cp_eighth, precursor, lmin, long_ratio, known_cou
     return dict(taps=taps, flags=flags,
                 sigma2=link_sigma2(snoise, omega, known_count, n, e_h),
                 level=signal_level(sin, e_h),
-                emax=emax, snoise=snoise, sin=sin, hit=hit)
+                emax=emax, snoise=snoise, sin=sin, hit=hit, head=sh, inner=sx, inner_max=xmax)
 
 
 def window(hi, hq, taps, precursor):
