@@ -271,7 +271,8 @@ The other keys belong to the generator.
    * - ``packet``
      - ``kind`` (``channel``, ``noise``, ``railed``, ``tones``),
        ``channel`` (``taps``, ``offset``, ``extra`` as [delay, amplitude]
-       pairs, ``equal``), ``snr_db``, ``backoff``, ``rms``, ``interferers``
+       pairs, ``equal``, ``delays``, ``powers``), ``snr_db``, ``backoff``,
+       ``rms``, ``interferers``
        (``tones``, ``level_db``, ``signs``, ``antennas``), ``erase``
        (``antenna``, ``symbols``, ``tones`` or ``fraction``, ``except``),
        ``level`` and ``set`` (``antennas``, ``symbols``, ``tones`` or
@@ -315,14 +316,24 @@ The other keys belong to the generator.
        channel or noise: ``level`` ([I, Q]) on every sample, then each
        ``set`` entry's ``value`` on its tones (or on the tones k with k mod
        ``every[0]`` in ``every[1]``). ``equal`` gives every link ``taps``
-       equal real taps. ``weak`` replaces every sample of the listed
-       antennas with Gaussian noise of ``rms`` LSB (0.25 unless given) in I
-       and in Q, rounded to integers. ``expect_flagged`` (four counts
-       before the header's saturation), ``expect_raised`` (the tones each
-       antenna raises by its own test) and ``expect_no_tones`` (a string of
-       0 and 1, link 0 first) make generation fail unless the model flags
-       and raises that many tones on each antenna and ends exactly those
-       links with NO_TONES.
+       equal real taps. ``delays`` puts the Rayleigh taps at those delays
+       instead of the profile, with mean powers in the ratio of ``powers``
+       (equal unless given) and a total of one. ``weak`` replaces every
+       sample of the listed antennas with Gaussian noise of ``rms`` LSB
+       (0.25 unless given) in I and in Q, rounded to integers.
+       ``expect_flagged`` (four counts before the header's saturation),
+       ``expect_raised`` (the tones each antenna raises by its own test)
+       and ``expect_no_tones`` (a string of 0 and 1, link 0 first) make
+       generation fail unless the model flags and raises that many tones
+       on each antenna and ends exactly those links with NO_TONES.
+   * - ``expect_links``
+     - ``flags``, ``taps``, ``taps_max``
+     - makes generation fail unless every link of the last packet step's
+       estimate carries exactly the flag ``flags`` (``LONG``, ``EXCESS``,
+       ``NOISE_ONLY``, ``NO_TONES`` or ``none``), has L equal to ``taps``
+       (a number or ``cp``) and has L no larger than ``taps_max``. Each
+       key is checked only when given, and the failure lists every link
+       that misses.
    * - ``random_packets``
      - ``count``, ``n_log``, ``jammed``
      - configurations, tone maps and training drawn from the seed, one
@@ -397,10 +408,10 @@ Test cases
 ----------
 
 Every case names its builds and describes itself in its ``description`` key.
-The 139 cases in ``dv/tests/cases`` make 264 runs, 118 on the default build,
-76 on the ``EXCISION_EN`` = 0 build and 70 on the ``NUM_BANKS`` = 1 build.
+The 141 cases in ``dv/tests/cases`` make 268 runs, 120 on the default build,
+78 on the ``EXCISION_EN`` = 0 build and 70 on the ``NUM_BANKS`` = 1 build.
 With the model self-test, ``tb_xform`` and ``tb_tapdet``, ``make test``
-makes 267 runs. The table groups the cases by the part of the interface
+makes 271 runs. The table groups the cases by the part of the interface
 specification they exercise.
 
 .. list-table::
@@ -417,12 +428,16 @@ specification they exercise.
        Hadamard cover and the Nsym = 3 inverse, maps with no, one or few
        used tones, all 512 tones used and tone 511 alone
    * - Algorithm corners
-     - ``noise_only``, ``long_channel``, ``corner_precursor_wrap``,
+     - ``noise_only``, ``long_channel``, ``long_channel_dense``,
+       ``short_channel_guard_band``, ``corner_precursor_wrap``,
        ``corner_all_saturated``, ``saturation_threshold``,
        ``erased_antenna``, ``interferers``, ``interferers_no_excision``,
        ``excise_every_tone``, ``excision_mix_n512``, ``floor_sweep``,
        ``scale_floor_lmin``, ``register_extremes``, ``ignored_inputs``
-     - the tap decision and its flags, the precursor window, saturation
+     - the tap decision and its flags, LONG with L = CP on every link of a
+       4x4 packet whose taps run past the prefix at 10 and 30 dB, no flag
+       and L of 12 or less on every link of a clean 5-tap channel on the
+       standard maps of 512 and 256 tones, the precursor window, saturation
        only at -2048 and 2047, erasure and excision down to NO_TONES,
        refill and interpolating feeds mixed in the passes at N = 512, the
        excision floor, output scaling, PRECURSOR and LMIN at 128, OUT_SCALE

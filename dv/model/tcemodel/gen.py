@@ -40,6 +40,9 @@ UNBOUNDED = {"POLL", "WAITOUT", "LATCHECK", "TRACE", "APBWRESET", "APBRRESET", "
 LEAVE_MARGIN = 2
 SYNC_SLACK = 16
 
+LINK_FLAGS = dict(NOISE_ONLY=fixed.FLAG_NOISE_ONLY, LONG=fixed.FLAG_LONG, EXCESS=fixed.FLAG_EXCESS,
+                  NO_TONES=fixed.FLAG_NO_TONES)
+
 
 class CaseError(Exception):
     pass
@@ -67,6 +70,8 @@ class Generator:
         self.output_cut = False
         self.last_causes = 0
         self.bank_doubt = False
+        self.last_packet = None
+        self.last_label = ""
 
     # Script lines
 
@@ -609,6 +614,7 @@ class Generator:
             packet = self.block.outbox[len(self.pending)]
             cfg = packet.cfg
             low_conf = any(link["flags"] for link in packet.result["links"][:cfg.nrx * cfg.nss])
+            self.last_packet = packet
             entry = dict(required=True, beats=packet.beats, seq=packet.seq,
                          marks=detector_marks(packet, self.block.excision_en),
                          start=len(self.lines), sink=self.sink, bank=packet.bank,
@@ -892,7 +898,8 @@ class Generator:
             return step["samples"]
         chan = step.get("channel", {})
         response = stim.channel_taps(self.rng, cfg.nrx, cfg.nss, chan.get("taps", 5), cfg.size,
-                                     chan.get("offset", 0), chan.get("extra"), chan.get("equal", False))
+                                     chan.get("offset", 0), chan.get("extra"), chan.get("equal", False),
+                                     chan.get("delays"), chan.get("powers"))
         erase = np.zeros((cfg.nsym, 4, cfg.size), dtype=bool)
         for spec in step.get("erase", []):
             symbols = spec.get("symbols", list(range(cfg.nsym)))
@@ -915,6 +922,8 @@ class Generator:
 
     def op_packet(self, step):
         block = self.block
+        self.last_packet = None
+        self.last_label = step.get("label", "")
 
         # the start of packet meets the TLAST handshake of the oldest packet out
         earlier = None
@@ -1099,6 +1108,43 @@ class Generator:
         self.comment("packet %s flags per antenna %s, raised per antenna %s, NO_TONES per link %s, "
                      "marks %s" % (label, result["flagged"], raised, no_tones,
                                    " ".join(detector_marks(packet, self.block.excision_en))))
+
+    def op_expect_links(self, step):
+        """Fails the case unless every link of the last packet step's estimate is as the step says.
+
+        `flags` names the one flag that every link carries (LONG, EXCESS,
+        NOISE_ONLY or NO_TONES), or `none`. `taps` is the L of every link (a
+        number or `cp`) and `taps_max` its upper bound.
+        """
+        packet = self.last_packet
+        if packet is None or packet.result is None:
+            raise CaseError("expect_links: the last packet step left no estimate")
+        cfg = packet.cfg
+        links = packet.result["links"][:cfg.nrx * cfg.nss]
+        label = "%d (%s)" % (packet.seq, self.last_label)
+        names = dict(LINK_FLAGS, none=0)
+        if step.get("flags", "none") not in names:
+            raise CaseError("expect_links: no flag named %s" % step["flags"])
+        wanted_flags = names[step["flags"]] if "flags" in step else None
+        wanted_taps = step.get("taps")
+        if wanted_taps == "cp":
+            wanted_taps = cfg.cp
+        most = step.get("taps_max")
+
+        misses = []
+        for index, link in enumerate(links):
+            good = wanted_flags is None or link["flags"] == wanted_flags
+            good = good and (wanted_taps is None or link["taps"] == wanted_taps)
+            good = good and (most is None or link["taps"] <= most)
+            if not good:
+                misses.append("link %d L %d flags %s" % (index, link["taps"],
+                                                         flag_names(link["flags"])))
+        if misses:
+            raise CaseError("packet %s: %d of %d links miss expect_links: %s"
+                            % (label, len(misses), len(links), ", ".join(misses)))
+        self.comment("packet %s L per link %s, flags %s" % (
+            label, [link["taps"] for link in links],
+            " ".join(flag_names(link["flags"]) for link in links)))
 
     def op_random_packets(self, step):
         """Back-to-back packets with random configurations and tone maps."""
@@ -1350,6 +1396,10 @@ class Generator:
 
     def op_end(self, step):
         self.emit("END")
+
+
+def flag_names(flags):
+    return "+".join(name for name, bit in LINK_FLAGS.items() if flags & bit) or "none"
 
 
 def tone_samples(step, cfg):

@@ -57,21 +57,35 @@ def profile_power(taps):
     return power / power.sum()
 
 
-def channel_taps(rng, nrx, nss, taps, size, offset=0, extra=None, equal=False):
+def channel_taps(rng, nrx, nss, taps, size, offset=0, extra=None, equal=False, delays=None,
+                 powers=None):
     """Rayleigh impulse responses (nrx, nss, size), advanced by `offset` samples.
 
     A positive offset moves the first taps to the end of the response, as a
     receiver that starts its FFT window early would see them. With `equal`
     every link has `taps` equal real taps of the same total power instead.
+    With `delays` the Rayleigh taps sit at those delays, with mean powers in
+    the ratio of `powers` (equal unless given) and a total of one, and
+    `taps` is not used.
     """
-    if equal:
-        gains = np.full((nrx, nss, taps), np.sqrt(1.0 / taps), dtype=complex)
+    if delays is not None:
+        positions = np.asarray(delays, dtype=int)
+        power = np.ones(len(positions)) if powers is None else np.asarray(powers, dtype=float)
+        if power.shape != positions.shape:
+            raise ValueError("delays and powers differ in length")
+        power = power / power.sum()
     else:
-        power = profile_power(taps)
-        gains = (rng.standard_normal((nrx, nss, taps)) + 1j * rng.standard_normal((nrx, nss, taps)))
+        positions = np.arange(taps)
+        power = None if equal else profile_power(taps)
+    count = len(positions)
+    if power is None:
+        gains = np.full((nrx, nss, count), np.sqrt(1.0 / count), dtype=complex)
+    else:
+        shape = (nrx, nss, count)
+        gains = rng.standard_normal(shape) + 1j * rng.standard_normal(shape)
         gains *= np.sqrt(power / 2)
     response = np.zeros((nrx, nss, size), dtype=complex)
-    response[:, :, :taps] = gains
+    np.add.at(response, (slice(None), slice(None), positions % size), gains)
     if extra:
         for delay, level in extra:
             phase = np.exp(2j * np.pi * rng.random((nrx, nss)))
