@@ -23,7 +23,8 @@ MUTANT_COUNT := 30
 MUTANT_SEED := 1
 MUTANT_LINES := dv/mutant_lines.txt
 MUTANT_LINES_COUNT := 42
-MUTANT_GROUPS := rtl/tce_seq.sv:4 rtl/tce_ingest_detect_near.sv:2 rtl/tce_ingest.sv:2
+MUTANT_GROUPS := rtl/tce_seq.sv:4 rtl/tce_ingest_detect_near.sv:2 rtl/tce_ingest.sv:2 \
+	rtl/tce_tapdet.sv:6
 
 # Implementation
 UNIT ?= tce_top
@@ -144,7 +145,8 @@ coverage-report:
 # Mutants. The first draw took 30 rows across the units, and the second added
 # 12 from the detector, DETECT state, noise credit and CFG3 lines. All 12 fell
 # in tce_ingest_detect.sv, so the third draws a stated count per file from the
-# same lines.
+# same lines. The tce_tapdet.sv group was added later and drew six rows from the
+# lines of the tests beyond the prefix.
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --count $(MUTANT_COUNT) \
 		--seed $(MUTANT_SEED)
