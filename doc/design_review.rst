@@ -6,7 +6,9 @@ by working concrete cases through it. A second reading of the plan added six
 cases, the model and acceptance runs added three more, and a reading of the
 sequencer one. The jammed-tone detector was reviewed as a change of the
 architecture before it was built, and a reading before release checked how
-the block was signed off. Each row gives the failing case, its severity, the
+the block was signed off. The tap decision beyond the prefix was changed after
+release runs on the model, and the changed rules were reviewed before the RTL
+followed them. Each row gives the failing case, its severity, the
 fix (or the reason for none) and the test or run that covers it. Test names are case files in ``dv/tests/cases`` run by
 ``make test``, the unit testbenches ``tb_xform`` and ``tb_tapdet``, or the
 named make target. A figure in a failing case was worked out by the reviewers
@@ -149,9 +151,10 @@ Second review
      - A tap beyond the prefix (N = 64, powers 1.0, 0.2 and 0.25 at taps 0,
        10 and 20) gave a short window with no flag.
      - high
-     - Rule 1 of the decision compares Emax * abs(Omega) with LONG_RATIO *
-       Snoise and flags LONG.
-     - ``long_channel``, ``tb_tapdet``
+     - The tests beyond the prefix flag LONG with L = CP (rules 2 and 3 of
+       the decision, D1 and D3 below). Tap 20 lies in the head, so the head
+       test catches it.
+     - ``long_channel``, ``tb_tapdet``, ``make model MODEL_ARGS=--long``
    * - S4
      - Writes made after an apply but before the next start of packet
        reached that packet half finished.
@@ -581,3 +584,100 @@ not in what it computes.
        never reads, and both stay in the table as waived survivors because
        their eqy proofs did not close.
      - ``make mutants``
+
+Decision beyond the prefix
+--------------------------
+
+Two faults of the decision rules were found by running whole packets through
+the model and the RTL, which agreed beat for beat. The rules were then changed
+(rules 1 to 3 of "Tap statistics and decision" in the interface
+specification), and the changed rules were reviewed by working the rows
+below through the model at every size, prefix and precursor window. Rows D1
+and D2 are the faults, D3 to D5 the review's findings on the first version
+of the change, and D6 to D9 weaknesses that the change leaves as they were.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - N = 64, CP = 16, 4x4, every link a Rayleigh channel of 24 equal taps,
+       so a third of its power lies past the prefix. Only 8 or 9 of 16 links
+       were flagged, 3 or 4 of them at L = CP, and the rest reported L = 7
+       to 9 as clean short channels. The largest tap past the prefix is one
+       of the channel's own, so no E3 beats 3 Emax at the prefix edge, and
+       the echo test fired only for one dominant tap.
+     - high
+     - A head test compares the mean tap power of [CP, 2 CP) with the rest
+       of the inner region and clamps with LONG.
+     - ``long_channel_dense``, ``tb_tapdet``, ``make model
+       MODEL_ARGS=--long``
+   * - D2
+     - N = 512, standard tone map, clean 5-tap channels at 30 dB. 27 of 32
+       links were LONG at L = 128, because the interpolation across the
+       95-tone guard band leaves leakage in taps N - 1 and N - 2, and the
+       echo test read it as an echo.
+     - high
+     - The tests beyond the prefix use the inner region, which leaves out
+       the last N/16 taps of the noise region.
+     - ``short_channel_guard_band``, ``tb_tapdet``, ``make accept``
+   * - D3
+     - N = 64, P = CP = 16, a 5-tap channel with an echo at tap 40. The
+       inner region holds 28 taps, so the echo test needed the echo to
+       carry 86% of Sinner, which the echo's own leakage prevents. 28 of 40
+       links came out NOISE_ONLY and 12 unflagged.
+     - high
+     - The echo test compares the largest tap with the rest of the inner
+       region.
+     - ``long_channel_precursor``, ``tb_tapdet``
+   * - D4
+     - A channel that starts 2 to 4 taps early with P = 0, at N = 64 and
+       512. Its first taps land in the last N/16 taps, which both tests
+       skip, and raise Emax above every E3, so every link fell to
+       NOISE_ONLY with L = Lmin, although more of its power lies past the
+       prefix than inside it.
+     - medium
+     - A tail test, first of all rules, clamps with EXCESS when the last
+       N/16 taps outweigh the taps inside.
+     - ``long_channel_precursor``, ``tb_tapdet``
+   * - D5
+     - The same channel 4 taps early at N = 64. With the tail test after
+       the echo test, 3 of 16 links were LONG, because the leakage of the
+       early taps peaks just inside the inner region.
+     - low
+     - The tail test comes first.
+     - ``long_channel_precursor``
+   * - D6
+     - A channel more than about 2.5 CP long fills the rest of the inner
+       region as well as the head. With 40 equal taps at N = 64, CP = 16
+       and 10 dB, 21 of 40 links fell to NOISE_ONLY.
+     - low
+     - None, stated as a limit in the interface specification.
+     - no test
+   * - D7
+     - Noise alone with P = CP. At N = 64, CP = 16, about a quarter of the
+       links carry no flag, because the interpolation puts correlated noise
+       on the taps next to the precursor window. This was so before the
+       change.
+     - medium
+     - None in this change, listed as a known issue.
+     - no test
+   * - D8
+     - Tap count against the double-precision model at 40 dB and above
+       with P > 0 at N = 512 (5 to 14 of 102 links disagree at 40 to 50
+       dB), because the fixed-point floor of the taps sets Emax there. This
+       was so before the change and lies outside the acceptance points.
+     - low
+     - None, listed as a known issue.
+     - no test
+   * - D9
+     - ``LONG_RATIO`` of 1 or 2 flags every link LONG at N = 64 and 512,
+       clean or noise.
+     - low
+     - None. The register text gives the useful range.
+     - no test

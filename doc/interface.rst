@@ -531,7 +531,7 @@ taps at the end of the impulse response that are kept as channel, and ``LMIN``
 is the minimum window Lmin. ``OUT_SCALE`` is S, the output's power-of-two
 scale. ``BETA`` is the excision threshold, where 0 disables excision.
 ``LONG_RATIO`` is the ratio of the echo test beyond the prefix, and 0
-disables both tests beyond the prefix (rules 1 and 2 of "Tap statistics and
+disables both tests beyond the prefix (rules 2 and 3 of "Tap statistics and
 decision"). ``GAMMA``
 is the threshold of the jammed-tone detector (see "Jammed-tone detector"),
 where 0 disables the detector. It is independent of ``BETA``. Software
@@ -1083,47 +1083,60 @@ for every N, CP and P.
 
 The decision takes the first rule that applies:
 
-1. ``LONG_RATIO`` is not zero and
+1. ``Snoise - Sinner > Sin``: L = CP, flag EXCESS.
+2. ``LONG_RATIO`` is not zero and
    ``Shead * (|Omega'| + 2 CP) > 3 CP * Sinner``: L = CP, flag LONG.
-2. ``LONG_RATIO`` is not zero and ``Xmax * |Omega'| > LONG_RATIO * Sinner``:
-   L = CP, flag LONG.
-3. No hit: L = Lmin, flag NOISE_ONLY.
-4. The hit is CP: L = CP, flag LONG.
-5. Snoise > Sin: L = CP, flag EXCESS.
-6. Otherwise L = max(hit, Lmin), no flag.
+3. ``LONG_RATIO`` is not zero and
+   ``Xmax * (|Omega'| - 1) > LONG_RATIO * (Sinner - Xmax)``: L = CP, flag
+   LONG.
+4. No hit: L = Lmin, flag NOISE_ONLY.
+5. The hit is CP: L = CP, flag LONG.
+6. Snoise > Sin: L = CP, flag EXCESS.
+7. Otherwise L = max(hit, Lmin), no flag.
 
 Every quantity is an exact integer. Shead is below 2^39 and Sinner below
 2^40, and every product above fits 49 bits unsigned.
 
-Rules 1 and 2 find a channel longer than the prefix, which the scan alone
-cannot find, because Emax is then one of the channel's own taps. Rule 1 finds
+Rules 2 and 3 find a channel longer than the prefix, which the scan alone
+cannot find, because Emax is then one of the channel's own taps. Rule 2 finds
 a channel that runs on past the prefix. Written out, it says that the mean
 tap power of the head exceeds three times the mean over the rest of Omega',
 the ``|Omega'|`` - CP taps from 2 CP on. Noise spreads evenly over the taps,
 so the two means stay close on a short channel, while the late taps of a long
-one land in the head. Rule 2 finds a single echo further out. A noise-only
-region has its largest tap within a few times its mean, while one strong tap
-carries most of Sinner.
+one land in the head. Rule 3 finds a single echo further out. It compares the
+largest tap of Omega' with the mean of the other taps of Omega', which noise
+alone exceeds by a factor of a few at most. Values of ``LONG_RATIO`` below
+about 8 therefore flag most links, noise and clean channels alike.
 
-Both rules leave out the last N/16 taps of Omega, just before tap 0 (or
-before the precursor window). The interpolation across a wide band of
+Rules 2 and 3 leave out the last N/16 taps of Omega, just before tap 0 (or
+before the precursor window), whose sum Snoise - Sinner is the subject of
+rule 1. The interpolation across a wide band of
 unknown tones leaves part of the channel there as leakage, and on the
 standard tone map at N = 512 the largest tap of Omega is tap N - 1 or N - 2
 in most links of a clean 5-tap channel. Those taps still count in Emax,
-Snoise and the noise of the link. A channel whose first taps arrive early by
-more than P taps therefore lands there too. Its taps raise Emax above every
-E3, so the link is flagged NOISE_ONLY, or EXCESS when they outweigh the
-taps inside.
+Snoise and the noise of the link. A channel whose first taps arrive earlier
+than the precursor window allows puts them there too. They raise Emax above
+every E3, and rule 1 clamps and flags such a link when they carry more power
+than the taps inside. It comes first because the leakage next to such taps
+can stand out as an echo in Omega'.
+
+The rules have limits that software should know. A channel more than about
+2.5 CP taps long fills the rest of Omega' as well as the head, so rule 2
+misses it, and the link is mostly flagged NOISE_ONLY with L = Lmin instead.
+A channel whose late taps hold only a few per cent of its power can pass
+rule 2 at low SNR.
 
 For example, take N = 64, CP = 16 and P = 0, so the head is taps 16 to 31,
-Omega' is taps 16 to 59 and ``|Omega'|`` + 2 CP = 76. A noise region in which
-every tap has p = 100 gives Shead = 1,600 and Sinner = 4,400, and 1,600 * 76
-= 121,600 stays below 3 * 16 * 4,400 = 211,200. Raising taps 16 to 23 to p =
-2,000 gives Shead = 16,800 and Sinner = 19,600, and 16,800 * 76 = 1,276,800
-exceeds 940,800, so rule 1 applies. With p = 10,000 on tap 40 alone instead,
-Sinner = 14,300 and Xmax * 44 = 440,000 exceeds 24 * 14,300 = 343,200 at the
-reset ``LONG_RATIO``, so rule 2 applies. A tap of p = 10,000 at tap 62 meets
-neither rule.
+Omega' is taps 16 to 59, ``|Omega'|`` = 44 and the taps inside are 0 to 15. A
+noise region in which every tap has p = 100 gives Shead = 1,600 and Sinner =
+4,400, and 1,600 * 76 = 121,600 stays below 3 * 16 * 4,400 = 211,200. Raising
+taps 16 to 23 to p = 2,000 gives Shead = 16,800 and Sinner = 19,600, and
+16,800 * 76 = 1,276,800 exceeds 940,800, so rule 2 applies. With p = 10,000
+on tap 40 alone instead, Sinner = 14,300 and 10,000 * 43 = 430,000 exceeds 24
+* 4,300 = 103,200 at the reset ``LONG_RATIO``, so rule 3 applies. A tap of p
+= 10,000 at tap 62 meets neither test beyond the prefix, but with every tap
+inside at p = 100 the last four taps carry 10,300 against Sin = 1,600, so
+rule 1 applies.
 
 Noise of a link
 ~~~~~~~~~~~~~~~

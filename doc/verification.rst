@@ -408,10 +408,10 @@ Test cases
 ----------
 
 Every case names its builds and describes itself in its ``description`` key.
-The 141 cases in ``dv/tests/cases`` make 268 runs, 120 on the default build,
-78 on the ``EXCISION_EN`` = 0 build and 70 on the ``NUM_BANKS`` = 1 build.
+The 142 cases in ``dv/tests/cases`` make 270 runs, 121 on the default build,
+79 on the ``EXCISION_EN`` = 0 build and 70 on the ``NUM_BANKS`` = 1 build.
 With the model self-test, ``tb_xform`` and ``tb_tapdet``, ``make test``
-makes 271 runs. The table groups the cases by the part of the interface
+makes 273 runs. The table groups the cases by the part of the interface
 specification they exercise.
 
 .. list-table::
@@ -429,7 +429,8 @@ specification they exercise.
        used tones, all 512 tones used and tone 511 alone
    * - Algorithm corners
      - ``noise_only``, ``long_channel``, ``long_channel_dense``,
-       ``short_channel_guard_band``, ``corner_precursor_wrap``,
+       ``long_channel_precursor``, ``short_channel_guard_band``,
+       ``corner_precursor_wrap``,
        ``corner_all_saturated``, ``saturation_threshold``,
        ``erased_antenna``, ``interferers``, ``interferers_no_excision``,
        ``excise_every_tone``, ``excision_mix_n512``, ``floor_sweep``,
@@ -437,7 +438,11 @@ specification they exercise.
      - the tap decision and its flags, LONG with L = CP on every link of a
        4x4 packet whose taps run past the prefix at 10 and 30 dB, no flag
        and L of 12 or less on every link of a clean 5-tap channel on the
-       standard maps of 512 and 256 tones, the precursor window, saturation
+       standard maps of 512 and 256 tones, LONG with L = CP for an echo at
+       tap 40 with PRECURSOR = CP and EXCESS with L = CP for a channel
+       that arrives 4 taps early at 64 tones or 8 at 512 with PRECURSOR 0
+       (a known issue, because rule 2 flags about one link in ten of the
+       64-tone packet LONG), the precursor window, saturation
        only at -2048 and 2047, erasure and excision down to NO_TONES,
        refill and interpolating feeds mixed in the passes at N = 512, the
        excision floor, output scaling, PRECURSOR and LMIN at 128, OUT_SCALE
@@ -2949,6 +2954,58 @@ each row stopping at its first failure, of which 173 s built and ran the
 cases on the unchanged tree. Against their named cases they ran again in 46 s,
 with the unchanged tree's builds already in place. Each copy built in 10 to
 15 s.
+
+The tests beyond the prefix in ``tce_tapdet`` came after these draws. Their
+lines, numbered as at the draw, are a section of ``dv/mutant_lines.txt``, and
+``MUTANT_GROUPS`` draws six rows from them with the same seed and operators.
+These are M52 to M57, three on control lines and three on data lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line of ``tce_tapdet.sv`` at the draw
+     - Fault
+     - Result
+     - Test
+   * - M52
+     - 249, pair maximum of the inner region
+     - ``>`` to ``>=``
+     - equivalent (``make equiv``)
+     - ``formal/eqy/tce_mut_m52.eqy``
+   * - M53
+     - 155, head word
+     - ``<`` to ``<=``
+     - killed (checks)
+     - ``tb_tapdet``
+   * - M54
+     - 391, decision on the tests beyond the prefix
+     - condition inverted
+     - killed (checks)
+     - ``tb_tapdet``
+   * - M55
+     - 104, 3 CP
+     - ``+`` to ``-``
+     - killed (checks)
+     - ``tb_tapdet``
+   * - M56
+     - 250, pair sum of the inner region
+     - ``+`` to ``-``
+     - killed (assertion)
+     - ``tb_tapdet``
+   * - M57
+     - 95, end of the head at CP = N/4
+     - ``4`` to ``5``
+     - killed (checks)
+     - ``tb_tapdet``
+
+M52 changes which of two equal powers the pair maximum takes, which never
+changes its value, and eqy proves the copy equal to the original on all 558
+partitions, with the link and antenna noise submodules read as black boxes
+with shared outputs. The four products and their compares carry no row,
+because no operator of the draw applies to a multiply, and the line of the
+compares starts with a parenthesis, which the draw skips. ``tb_tapdet``
+checks them at their boundaries instead (see "Test cases").
 
 Netlist checks
 --------------

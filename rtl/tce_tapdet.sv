@@ -54,6 +54,7 @@ module tce_tapdet
   localparam int HEAD_SUM_W = 39;
   localparam int INNER_SUM_W = 40;
   localparam int PRODUCT_W = 49;
+  localparam int TAIL_W = NOISE_SUM_W + 1;
 
   typedef struct packed {
     logic [LINK_W-1:0]  link;
@@ -77,7 +78,7 @@ module tce_tapdet
   logic [  TONES_W-1:0] noise_end_r;
   logic [  TONES_W-1:0] inner_end_r;
   logic [  TONES_W-1:0] omega_count_r;
-  logic [  TONES_W-1:0] inner_count_r;
+  logic [  TONES_W-1:0] peak_weight_r;
   logic [  TONES_W-1:0] head_weight_r;
   logic [  TONES_W-1:0] cp_triple_r;
   logic [          3:0] log_tones_r;
@@ -99,7 +100,7 @@ module tce_tapdet
 
     // Inner region ends N/16 taps before the noise region
     inner_end_r   <= tones_r - TONES_W'(i_cfg.precursor) - (tones_r >> 4);
-    inner_count_r <= inner_end_r - TONES_W'(cp_r);
+    peak_weight_r <= inner_end_r - TONES_W'(cp_r) - 1'b1;
     head_weight_r <= inner_end_r + TONES_W'(cp_r);
     cp_triple_r   <= TONES_W'(cp_r) + TONES_W'({cp_r, 1'b0});
   end
@@ -326,12 +327,24 @@ module tce_tapdet
   logic [  PRODUCT_W-1:0] head_limit_6;
   logic [  PRODUCT_W-1:0] peak_product_6;
   logic [  PRODUCT_W-1:0] peak_limit_6;
+  logic                   tail_excess_6;
   logic                   excess_6;
   logic [NOISE_SUM_W-1:0] snoise_6;
   logic [NOISE_SUM_W-1:0] sin_6;
 
   always_ff @(posedge i_clk) begin
     thresh_r <= E3_W'(emax_r) + E3_W'({emax_r, 1'b0});
+  end
+
+  // Sinner - Xmax and 2 Snoise - Sinner trail the accumulators by one cycle.
+  // The last word of a block holds taps below CP only and adds nothing to
+  // Snoise, Sinner or Xmax, so both are final when the products take them.
+  logic [INNER_SUM_W-1:0] rest_r;
+  logic [     TAIL_W-1:0] tail_bound_r;
+
+  always_ff @(posedge i_clk) begin
+    rest_r <= sinner_r - INNER_SUM_W'(xmax_r);
+    tail_bound_r <= {snoise_r, 1'b0} - TAIL_W'(sinner_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -342,9 +355,11 @@ module tce_tapdet
       // Tests beyond the prefix
       head_product_6 <= shead_r * head_weight_r;
       head_limit_6 <= sinner_r * cp_triple_r;
-      peak_product_6 <= xmax_r * inner_count_r;
-      peak_limit_6 <= sinner_r * i_cfg.long_ratio;
+      peak_product_6 <= xmax_r * peak_weight_r;
+      peak_limit_6 <= rest_r * i_cfg.long_ratio;
 
+      // Snoise - Sinner > Sin, written as 2 Snoise - Sinner > Stotal
+      tail_excess_6 <= tail_bound_r > {1'b0, stotal_r};
       excess_6 <= {snoise_r, 1'b0} > {1'b0, stotal_r};
       snoise_6 <= snoise_r;
       sin_6    <= stotal_r - snoise_r;
@@ -382,7 +397,8 @@ module tce_tapdet
   decision_t decision;
   logic      beyond_prefix;
 
-  assign beyond_prefix = i_cfg.long_ratio != '0 &&
+  // The tail test comes first, so it masks both tests beyond the prefix
+  assign beyond_prefix = i_cfg.long_ratio != '0 && !tail_excess_6 &&
       (head_product_6 > head_limit_6 || peak_product_6 > peak_limit_6);
 
   always_comb begin
@@ -391,6 +407,9 @@ module tce_tapdet
     if (beyond_prefix) begin
       decision.taps = TAP_W'(cp_r);
       decision.flags.long_channel = 1'b1;
+    end else if (tail_excess_6) begin
+      decision.taps = TAP_W'(cp_r);
+      decision.flags.excess = 1'b1;
     end else if (!hit_found_nxt) begin
       decision.taps = i_cfg.lmin;
       decision.flags.noise_only = 1'b1;
@@ -478,6 +497,10 @@ module tce_tapdet
       valid_r[5] && last_r[5] |-> NOISE_SUM_W'(sinner_r) <= snoise_r && xmax_r <= emax_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[5] && last_r[5] |-> INNER_SUM_W'(shead_r) <= sinner_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[5] && last_r[5] |-> INNER_SUM_W'(xmax_r) <= sinner_r &&
+      rest_r == sinner_r - INNER_SUM_W'(xmax_r) &&
+      tail_bound_r == {snoise_r, 1'b0} - TAIL_W'(sinner_r));
 
   // Contracts of the sequencer proof. Each inverse block gets one decision,
   // exactly DECISION_LATENCY cycles after its last word, and one noise result,

@@ -346,26 +346,29 @@ class DecisionTally:
             fail("%s: model statistics %s, expected %s" % (label, theirs, ours))
 
         head_margin = head * (inner + 2 * cp) - 3 * cp * inner_sum
-        echo_margin = inner_max * inner - ratio * inner_sum
-        if ratio and head_margin > 0:
-            rule, taps, flags = 1, cp, fixed.FLAG_LONG
-        elif ratio and echo_margin > 0:
+        echo_margin = inner_max * (inner - 1) - ratio * (inner_sum - inner_max)
+        tail_margin = snoise - inner_sum - sin
+        if tail_margin > 0:
+            rule, taps, flags = 1, cp, fixed.FLAG_EXCESS
+        elif ratio and head_margin > 0:
             rule, taps, flags = 2, cp, fixed.FLAG_LONG
+        elif ratio and echo_margin > 0:
+            rule, taps, flags = 3, cp, fixed.FLAG_LONG
         elif hit is None:
-            rule, taps, flags = 3, cfg["lmin"], fixed.FLAG_NOISE_ONLY
+            rule, taps, flags = 4, cfg["lmin"], fixed.FLAG_NOISE_ONLY
         elif hit == cp:
-            rule, taps, flags = 4, cp, fixed.FLAG_LONG
+            rule, taps, flags = 5, cp, fixed.FLAG_LONG
         elif snoise > sin:
-            rule, taps, flags = 5, cp, fixed.FLAG_EXCESS
+            rule, taps, flags = 6, cp, fixed.FLAG_EXCESS
         else:
-            rule, taps, flags = 6, max(hit, cfg["lmin"]), 0
+            rule, taps, flags = 7, max(hit, cfg["lmin"]), 0
         if (taps, flags) != (result["taps"], result["flags"]):
             fail("%s: model decided L %d flags %d, rule %d gives L %d flags %d"
                  % (label, result["taps"], result["flags"], rule, taps, flags))
 
         self.flags[flags] = self.flags.get(flags, 0) + 1
         self.rules[rule] = self.rules.get(rule, 0) + 1
-        return head_margin, echo_margin, rule
+        return head_margin, echo_margin, tail_margin, rule
 
     def mark(self, name):
         self.boundary[name] = self.boundary.get(name, 0) + 1
@@ -376,7 +379,7 @@ class DecisionTally:
             blocks, ", ".join("%s %d" % (FLAG_NAMES.get(k, str(k)), v)
                               for k, v in sorted(self.flags.items())))]
         lines.append("tapdet: decisions by rule: %s" % ", ".join(
-            "%d: %d" % (k, self.rules.get(k, 0)) for k in range(1, 7)))
+            "%d: %d" % (k, self.rules.get(k, 0)) for k in range(1, 8)))
         lines.append("tapdet: boundary blocks: %s" % ", ".join(
             "%s %d" % (k, v) for k, v in sorted(self.boundary.items())))
         return "\n".join(lines)
@@ -480,10 +483,10 @@ def background(rng, cfg, level, with_channel):
     return taps
 
 
-def rule1_pair(rng, cfg, shape, with_channel):
+def head_pair(rng, cfg, shape, with_channel):
     """Blocks with Shead (|Omega'| + 2 CP) equal to 3 CP Sinner, and one above.
 
-    Rule 1 reduces to a head mean three times the mean of the rest of Omega'.
+    The head test reduces to a head mean three times the mean of the rest of Omega'.
     Two taps of the rest make its sum a multiple that gives an integer head
     sum, and two head taps then make the head sum exact.
     """
@@ -508,7 +511,7 @@ def rule1_pair(rng, cfg, shape, with_channel):
         taps.put(tap, value)
     rest_sum += extra
     if (3 * cp * rest_sum) % rest:
-        fail("rule 1 construction: rest sum %d not a multiple" % rest_sum)
+        fail("head test construction: rest sum %d not a multiple" % rest_sum)
     head_sum = 3 * cp * rest_sum // rest
 
     head_adjust = [int(t) for t in rng.choice(np.arange(cp, head_end), 2, replace=False)]
@@ -529,7 +532,7 @@ def rule1_pair(rng, cfg, shape, with_channel):
             break
         scale *= 0.99 if left < 2 * mean else 1.01
     else:
-        fail("rule 1 construction: no head taps for a head sum of %d" % head_sum)
+        fail("head test construction: no head taps for a head sum of %d" % head_sum)
 
     blocks = []
     for found in (at, above):
@@ -540,11 +543,11 @@ def rule1_pair(rng, cfg, shape, with_channel):
     return blocks
 
 
-def rule2_pair(rng, cfg, with_channel):
-    """Blocks with Xmax |Omega'| equal to LONG_RATIO Sinner, and one above.
+def echo_pair(rng, cfg, with_channel):
+    """Blocks with Xmax (|Omega'| - 1) equal to LONG_RATIO (Sinner - Xmax), and one above.
 
-    When |Omega'| is at most LONG_RATIO the rule cannot fire, and we return the
-    closest block alone, a single tap in Omega'.
+    The other taps of Omega' then hold a mean of Xmax / LONG_RATIO, which every
+    LONG_RATIO from 1 up can reach.
     """
     cp, ratio = cfg["cp"], cfg["long_ratio"]
     head_end, inner_end, _ = regions(cfg)
@@ -565,13 +568,7 @@ def rule2_pair(rng, cfg, with_channel):
     pair = (ratio * unit, ratio * int(rng.integers(0, unit // 2 + 1)))
     strong = pair[0] ** 2 + pair[1] ** 2
     position = int(rng.integers(head_end, inner_end))
-    if width <= ratio:
-        taps = background(rng, cfg, 0, with_channel)
-        taps.noise(range(inner_end, cfg["size"]), 30)
-        taps.put(position, pair)
-        return [taps.pair()]
-
-    rest_sum = strong * (width - ratio) // ratio
+    rest_sum = strong * (width - 1) // ratio
     mean = rest_sum / (width - 1)
     taps = background(rng, cfg, math.sqrt(mean), with_channel)
     taps.put(position, pair)
@@ -588,7 +585,7 @@ def rule2_pair(rng, cfg, with_channel):
             break
         scale *= 0.99 if left < 2 * mean else 1.01
     else:
-        fail("rule 2 construction: no taps for a sum of %d" % rest_sum)
+        fail("echo test construction: no taps for a sum of %d" % rest_sum)
 
     blocks = []
     for found in (at, above):
@@ -612,7 +609,8 @@ def placed_blocks(rng, cfg):
             taps.polar(tap, amplitude)
         blocks.append((name, taps.pair()))
 
-    # end of Omega: the last N/16 taps are left out of rules 1 and 2, the tap before them is not
+    # end of Omega: the last N/16 taps are left out of the head and echo tests, the tap before
+    # them is not
     add("tail_last", True, [omega_end - 1], 12000)
     add("tail_last2", True, [omega_end - 2], 12000)
     add("tail_pair", True, [omega_end - 1, omega_end - 2], 6000)
@@ -640,13 +638,13 @@ def placed_blocks(rng, cfg):
 
 
 def trip_blocks(rng, cfg):
-    """Blocks that trip rule 1 or 2 at a nonzero LONG_RATIO, for a LONG_RATIO of 0."""
+    """Blocks that trip the head or echo test at a nonzero LONG_RATIO, for a LONG_RATIO of 0."""
     blocks = []
-    rule1 = rule1_pair(rng, cfg, "flat", True)
-    blocks.append(("off_rule1_above", rule1[1]))
+    head = head_pair(rng, cfg, "flat", True)
+    blocks.append(("off_head_above", head[1]))
     reset = dict(cfg, long_ratio=0x18)
-    rule2 = rule2_pair(rng, reset, True)
-    blocks.append(("off_rule2_above", rule2[-1]))
+    echo = echo_pair(rng, reset, True)
+    blocks.append(("off_echo_above", echo[-1]))
     named = dict(placed_blocks(rng, cfg))
     for name in ("dense_cp8", "dense_head", "tap_head_end", "tap_after_head", "inner_last"):
         blocks.append(("off_" + name, named[name]))
@@ -654,7 +652,7 @@ def trip_blocks(rng, cfg):
 
 
 def beyond_prefix_vectors(out, rng, tally, link_start):
-    """Directed blocks for rules 1 and 2 at every size, prefix and precursor."""
+    """Directed blocks for the head and echo tests at every size, prefix and precursor."""
     blocks = link_start
 
     def send(cfg, name, pair):
@@ -674,62 +672,215 @@ def beyond_prefix_vectors(out, rng, tally, link_start):
                     write_config(out, cfg)
                     return cfg
 
-                # rule 1 at its boundary and one above, at the reset LONG_RATIO
+                # head test at its boundary and one above, at the reset LONG_RATIO
                 cfg = config(0x18)
                 for shape, with_channel in (("flat", False), ("decay", True)):
                     for edge, pair in zip(("at", "above"),
-                                          rule1_pair(rng, cfg, shape, with_channel)):
-                        check_margins(tally, cfg, pair, "rule1_" + edge)
-                        send(cfg, "rule1_%s_%s" % (edge, shape), pair)
+                                          head_pair(rng, cfg, shape, with_channel)):
+                        check_margins(tally, cfg, pair, "head_" + edge)
+                        send(cfg, "head_%s_%s" % (edge, shape), pair)
 
-                # rule 2 at its boundary and one above
+                # echo test at its boundary and one above
                 for long_ratio in (1, 0x18, 0xFF):
                     cfg = config(long_ratio)
                     for with_channel in (False, True):
-                        pairs = rule2_pair(rng, cfg, with_channel)
-                        edges = ("at", "above") if len(pairs) == 2 else ("single",)
-                        for edge, pair in zip(edges, pairs):
-                            check_margins(tally, cfg, pair, "rule2_" + edge)
-                            send(cfg, "rule2_%s%s" % (edge, "_ch" if with_channel else ""), pair)
+                        pairs = echo_pair(rng, cfg, with_channel)
+                        for edge, pair in zip(("at", "above"), pairs):
+                            check_margins(tally, cfg, pair, "echo_" + edge)
+                            send(cfg, "echo_%s%s" % (edge, "_ch" if with_channel else ""), pair)
 
                 # energy placed at the end of Omega, past the prefix and as one echo
                 cfg = config(int(rng.choice([0x18, int(rng.integers(1, 256))])))
                 for name, pair in placed_blocks(rng, cfg):
                     send(cfg, name, pair)
 
-                # the same with rules 1 and 2 off
+                # the same with both tests off
                 cfg = config(0)
                 for name, pair in trip_blocks(rng, cfg):
                     result = fixed.tapdet(pair[0], pair[1], 0, n_log, cp_eighth, precursor,
                                           cfg["lmin"], 0x18, size)
                     if result["flags"] != fixed.FLAG_LONG:
-                        fail("%s does not trip rules 1 and 2 at the reset LONG_RATIO" % name)
+                        fail("%s does not trip the head or echo test at the reset LONG_RATIO"
+                             % name)
                     send(cfg, name, pair)
     return blocks
 
 
-def check_margins(tally, cfg, pair, kind):
+def check_margins(tally, cfg, pair, kind, hit=None):
     """Checks that a boundary block sits where it was built to."""
     size, cp, precursor, ratio = cfg["size"], cfg["cp"], cfg["precursor"], cfg["long_ratio"]
     result = fixed.tapdet(pair[0], pair[1], 0, cfg["n_log"], cfg["cp_eighth"], precursor,
                           cfg["lmin"], ratio, size)
     inner = size - precursor - size // 16 - cp
     head_margin = result["head"] * (inner + 2 * cp) - 3 * cp * result["inner"]
-    echo_margin = result["inner_max"] * inner - ratio * result["inner"]
+    inner_max = result["inner_max"]
+    echo_margin = inner_max * (inner - 1) - ratio * (result["inner"] - inner_max)
+    tail_margin = result["snoise"] - result["inner"] - result["sin"]
+
+    # the tail test comes first, so the head and echo blocks must keep it quiet
     wanted = {
-        "rule1_at": head_margin == 0 and echo_margin <= 0,
-        "rule1_above": head_margin == inner - cp and echo_margin <= 0,
-        "rule2_at": head_margin < 0 and echo_margin == 0,
-        "rule2_above": head_margin < 0 and echo_margin == ratio,
-        "rule2_single": head_margin < 0 and echo_margin <= 0,
+        "head_at": head_margin == 0 and echo_margin <= 0 and tail_margin <= 0,
+        "head_above": head_margin == inner - cp and echo_margin <= 0 and tail_margin <= 0,
+        "echo_at": head_margin < 0 and echo_margin == 0 and tail_margin <= 0,
+        "echo_above": head_margin < 0 and echo_margin == ratio and tail_margin <= 0,
+        "tail_at": tail_margin == 0,
+        "tail_above": tail_margin == 1,
+        "tail_at_echo": tail_margin == 0 and head_margin <= 0 and echo_margin > 0,
+        "tail_above_echo": tail_margin == 1 and head_margin <= 0 and echo_margin > 0,
+        "tail_at_head": tail_margin == 0 and head_margin > 0,
+        "tail_above_head": tail_margin == 1 and head_margin > 0,
     }[kind]
+    found = "none" if result["hit"] is None else "cp" if result["hit"] == cp else "inside"
+    if hit is not None and found != hit:
+        wanted = False
     if not wanted:
-        fail("%s block at N %d CP %d P %d LONG_RATIO %d: rule 1 margin %d, rule 2 margin %d"
-             % (kind, size, cp, precursor, ratio, head_margin, echo_margin))
+        fail("%s block at N %d CP %d P %d LONG_RATIO %d: head margin %d, echo margin %d, "
+             "tail margin %d, hit %s"
+             % (kind, size, cp, precursor, ratio, head_margin, echo_margin, tail_margin,
+                result["hit"]))
     tally.mark(kind)
 
 
-# Whole-link runs of the channels that motivated rules 1 and 2
+def tail_pair(rng, cfg, spread, hit):
+    """Blocks whose last N/16 taps of Omega sum to exactly Sin, and to one more.
+
+    The hit is "none", "inside" (a short channel from tap 0) or "cp" (three
+    strong taps just below CP). With a hit the rest of Omega stays at zero, so
+    a tie also fails Snoise > Sin and ends with L at CP or at the hit. A hit
+    needs the tail spread out, because no E3 can exceed 3 Emax when one tail
+    tap alone carries Sin.
+    """
+    cp, size = cfg["cp"], cfg["size"]
+    _, inner_end, omega_end = regions(cfg)
+    inside = list(range(cp)) + list(range(omega_end, size))
+    tail = list(range(inner_end, omega_end))
+    taps = Taps(rng, size)
+    if hit == "inside":
+        taps.noise(inside, 30)
+        taps.channel()
+    elif hit == "cp":
+        taps.noise(inside, 30)
+        for tap, amplitude in zip(range(cp - 3, cp), (9000, 14000, 20000)):
+            taps.polar(tap, amplitude)
+    else:
+        level = math.sqrt(rng.uniform(2e8, 1.2e9) / len(inside))
+        taps.noise(inside, level, spread=0.05)
+        taps.noise(range(cp, inner_end), level / 4)
+
+    if not spread:
+        # One tail tap takes Sin less the rest of the tail. An inside tap is stepped
+        # on I and Q until that power and one more are both sums of two squares.
+        # Stepping I alone would leave some residues mod 4 that no pair reaches.
+        position = int(rng.choice(tail))
+        quiet = [t for t in tail if t != position]
+        taps.noise(quiet, 30)
+        nudge = int(rng.choice(inside[:cp]))
+        base_i, base_q = int(taps.h_i[nudge]), int(taps.h_q[nudge])
+        for step in range(2000):
+            taps.h_i[nudge] = base_i + step // 2
+            taps.h_q[nudge] = base_q + step % 2
+            target = taps.power(inside) - taps.power(quiet)
+            at = two_squares(target)
+            above = two_squares(target + 1)
+            if at and above:
+                break
+        else:
+            fail("tail test construction: no single tail tap near a power of %d" % target)
+        blocks = []
+        for found in (at, above):
+            block = taps.copy()
+            block.put(position, found)
+            blocks.append(block.pair())
+        return blocks
+
+    sin = taps.power(inside)
+    adjust = [int(t) for t in rng.choice(tail, 2, replace=False)]
+    others = [t for t in tail if t not in adjust]
+    mean = sin / len(tail)
+    scale = 1.0
+    for _ in range(200):
+        taps.noise(others, math.sqrt(mean * scale), spread=0.02)
+        left = sin - taps.power(others)
+        at = two_taps(left, 1.5 * mean)
+        above = two_taps(left + 1, 1.5 * mean)
+        if at and above:
+            break
+        scale *= 0.99 if left < 2 * mean else 1.01
+    else:
+        fail("tail test construction: no tail taps for a sum of %d" % sin)
+
+    blocks = []
+    for found in (at, above):
+        block = taps.copy()
+        for tap, value in zip(adjust, found):
+            block.put(tap, value)
+        blocks.append(block.pair())
+    return blocks
+
+
+def tail_vectors(out, rng, tally, link_start):
+    """Directed blocks for the tail test at every size, prefix and precursor."""
+    blocks = link_start
+    for n_log in range(4):
+        for cp_eighth in (0, 1):
+            size = 64 << n_log
+            cp = size // 8 if cp_eighth else size // 4
+            for precursor in (0, int(rng.integers(1, 5)), cp // 2, cp):
+                cfg = tapdet_config(rng, n_log, cp_eighth)
+                cfg["precursor"] = precursor
+                cfg["long_ratio"] = int(rng.choice([0, 0x18]))
+                write_config(out, cfg)
+                for spread, hit in ((False, "none"), (True, "none"), (True, "inside"),
+                                    (True, "cp")):
+                    pairs = tail_pair(rng, cfg, spread, hit)
+                    for edge, pair in zip(("at", "above"), pairs):
+                        check_margins(tally, cfg, pair, "tail_" + edge, hit)
+                        name = "tail_%s_%s%s" % (edge, "spread" if spread else "single",
+                                                 "" if hit == "none" else "_hit_" + hit)
+                        write_taps(out, rng, cfg, pair[0], pair[1], name,
+                                   int(rng.integers(0, 4)), blocks % LINKS, tally=tally)
+                        blocks += 1
+    return blocks
+
+
+def order_vectors(out, rng, tally, link_start):
+    """Tail blocks at Sin and one above, with the head or echo test tripped too.
+
+    Only these blocks tell the order of the tests. The tail test must decide
+    the blocks one above as EXCESS, and the head or echo test the ties as LONG.
+    The echo sits on the last tap of Omega', next to the tail, where leakage
+    from the tail taps can stand out.
+    """
+    blocks = link_start
+    for n_log in range(4):
+        for cp_eighth in (0, 1):
+            size = 64 << n_log
+            cp = size // 8 if cp_eighth else size // 4
+            for precursor in (0, int(rng.integers(1, cp + 1))):
+                cfg = tapdet_config(rng, n_log, cp_eighth)
+                cfg["precursor"], cfg["long_ratio"] = precursor, 0x18
+                write_config(out, cfg)
+                _, inner_end, _ = regions(cfg)
+                for test in ("echo", "head"):
+                    if test == "echo":
+                        places, amplitude = [inner_end - 1], 30000
+                    else:
+                        places, amplitude = list(range(cp, cp + cp // 2)), 20000
+                    stamp = Taps(rng, size)
+                    stamp.noise(places, amplitude, spread=0.05)
+                    pairs = tail_pair(rng, cfg, True, "none")
+                    for edge, (h_i, h_q) in zip(("at", "above"), pairs):
+                        h_i[places] = stamp.h_i[places]
+                        h_q[places] = stamp.h_q[places]
+                        kind = "tail_%s_%s" % (edge, test)
+                        check_margins(tally, cfg, (h_i, h_q), kind)
+                        write_taps(out, rng, cfg, h_i, h_q, kind, int(rng.integers(0, 4)),
+                                   blocks % LINKS, tally=tally)
+                        blocks += 1
+    return blocks
+
+
+# Whole-link runs of the channels that motivated the tests beyond the prefix
 
 LINK_RUNS = [
     # name, N_LOG, channel, SNR in dB
@@ -810,7 +961,7 @@ def link_run_vectors(out, rng, tally, link_start):
     return blocks
 
 
-def tapdet_vectors(rng, rule_rng, path):
+def tapdet_vectors(rng, rule_rng, tail_rng, path):
     blocks = 0
     tally = DecisionTally()
     with open(path, "w") as out:
@@ -867,9 +1018,15 @@ def tapdet_vectors(rng, rule_rng, path):
                     for _ in range(4):
                         write_antenna(out, rng, cfg)
 
-        # rules 1 and 2 at their boundaries, then packets of the channels behind them
+        # head and echo tests at their boundaries, then packets of the channels behind them
         blocks = beyond_prefix_vectors(out, rule_rng, tally, blocks)
         blocks = link_run_vectors(out, rule_rng, tally, blocks)
+
+        # tail test at its boundary, on a generator of its own so that the blocks above keep theirs
+        blocks = tail_vectors(out, tail_rng, tally, blocks)
+
+        # the tail test against the head and echo tests, after the tail blocks on their generator
+        blocks = order_vectors(out, tail_rng, tally, blocks)
         out.write("END\n")
     print(tally.text())
 
@@ -882,7 +1039,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     xform_vectors(np.random.default_rng(args.seed), os.path.join(args.out, "xform.txt"))
     tapdet_vectors(np.random.default_rng(args.seed + 1), np.random.default_rng(args.seed + 2),
-                   os.path.join(args.out, "tapdet.txt"))
+                   np.random.default_rng(args.seed + 3), os.path.join(args.out, "tapdet.txt"))
 
 
 if __name__ == "__main__":

@@ -205,8 +205,11 @@ def run_link_double(h_ls, known, cfg, excision_en=True):
         hits = np.flatnonzero(e3 > 3 * emax)
         hit = int(hits[-1]) + 3 if len(hits) else None
         head_end, inner_end = fixed.regions(size, cp, precursor)
-        if fixed.beyond_prefix(power[cp:head_end].sum(), power[cp:inner_end].sum(),
-                               power[cp:inner_end].max(), size, cp, precursor, cfg.long_ratio):
+        sinner = power[cp:inner_end].sum()
+        if snoise - sinner > sin:
+            taps, flags = cp, fixed.FLAG_EXCESS
+        elif fixed.beyond_prefix(power[cp:head_end].sum(), sinner, power[cp:inner_end].max(),
+                                 size, cp, precursor, cfg.long_ratio):
             taps, flags = cp, fixed.FLAG_LONG
         elif hit is None:
             taps, flags = cfg.lmin, fixed.FLAG_NOISE_ONLY

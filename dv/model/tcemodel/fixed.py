@@ -415,7 +415,7 @@ def beyond_prefix(sh, sx, xmax, size, cp, precursor, long_ratio):
     inner = size - precursor - size // 16 - cp
     if sh * (inner + 2 * cp) > 3 * cp * sx:
         return True
-    return xmax * inner > long_ratio * sx
+    return xmax * (inner - 1) > long_ratio * (sx - xmax)
 
 
 def tapdet(hi, hq, e_h, n_log, cp_eighth, precursor, lmin, long_ratio, known_count):
@@ -441,7 +441,9 @@ def tapdet(hi, hq, e_h, n_log, cp_eighth, precursor, lmin, long_ratio, known_cou
     hits = np.flatnonzero(e3 > 3 * emax)
     hit = int(hits[-1]) + 3 if len(hits) else None
 
-    if beyond_prefix(sh, sx, xmax, size, cp, precursor, long_ratio):
+    if snoise - sx > sin:
+        taps, flags = cp, FLAG_EXCESS
+    elif beyond_prefix(sh, sx, xmax, size, cp, precursor, long_ratio):
         taps, flags = cp, FLAG_LONG
     elif hit is None:
         taps, flags = lmin, FLAG_NOISE_ONLY
