@@ -440,9 +440,8 @@ specification they exercise.
        and L of 12 or less on every link of a clean 5-tap channel on the
        standard maps of 512 and 256 tones, LONG with L = CP for an echo at
        tap 40 with PRECURSOR = CP and EXCESS with L = CP for a channel
-       that arrives 4 taps early at 64 tones or 8 at 512 with PRECURSOR 0
-       (a known issue, because rule 2 flags about one link in ten of the
-       64-tone packet LONG), the precursor window, saturation
+       that arrives 4 taps early at 64 tones or 8 at 512 with PRECURSOR 0,
+       the precursor window, saturation
        only at -2048 and 2047, erasure and excision down to NO_TONES,
        refill and interpolating feeds mixed in the passes at N = 512, the
        excision floor, output scaling, PRECURSOR and LMIN at 128, OUT_SCALE
