@@ -446,6 +446,187 @@ def noise_alone_table(packets, seed):
     print()
 
 
+SHARES = ("flagged", "NOISE_ONLY", "LONG", "EXCESS")
+
+
+def decision_point(cfg, packets, key, channel, snr):
+    """Flag shares, mean tap count and NMSE over the links of seeded 4x4 packets, per mode."""
+    used = cfg.used()
+    figures = {mode: dict(links=0, taps=0, error=0.0, power=0.0, **dict.fromkeys(SHARES, 0))
+               for mode in ("double", "fixed")}
+    for index in range(packets):
+        rng = np.random.default_rng([*key, index])
+        cfg.training = stim.random_training(rng)
+        if channel is None:
+            yi, yq, erase = stim.noise_only(rng, cfg)
+        else:
+            yi, yq, erase, truth = stim.receive(rng, cfg, channel(rng, cfg.size), snr, 8.0)
+            truth = truth.reshape(16, cfg.size)[:, used]
+        for mode, figure in figures.items():
+            result = algo.estimate_packet(cfg, yi, yq, erase, double=mode == "double")
+            for link in result["links"]:
+                flags = link["flags"]
+                figure["links"] += 1
+                figure["taps"] += link["taps"]
+                figure["flagged"] += int(flags != 0)
+                figure["NOISE_ONLY"] += int(bool(flags & fixed.FLAG_NOISE_ONLY))
+                figure["LONG"] += int(bool(flags & fixed.FLAG_LONG) and link["taps"] == cfg.cp)
+                figure["EXCESS"] += int(bool(flags & fixed.FLAG_EXCESS))
+            if channel is None:
+                continue
+            if mode == "double":
+                estimate = np.array([link["response"] for link in result["links"]])
+            else:
+                estimate = np.array([link["out_i"] + 1j * link["out_q"] for link in result["links"]])
+                estimate = estimate * 2.0 ** -cfg.out_scale
+            figure["error"] += float(np.sum(np.abs(estimate[:, used] - truth) ** 2))
+            figure["power"] += float(np.sum(np.abs(truth) ** 2))
+    for figure in figures.values():
+        links = figure["links"]
+        figure.update({name: 100.0 * figure[name] / links for name in SHARES}, taps=figure["taps"] / links,
+                      nmse="%.2f" % db(figure["error"] / figure["power"]) if figure["power"] else "-")
+    return figures
+
+
+def cells(figures, names):
+    return [figures[mode][name] for mode in ("double", "fixed") for name in names]
+
+
+def decision_config(n_log, cp_eighth, precursor=0):
+    cfg = algo.Config(n_log=n_log, cp_eighth=cp_eighth, precursor=precursor)
+    cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+    return cfg
+
+
+def rayleigh(delays, powers=None):
+    return lambda rng, size: stim.channel_taps(rng, 4, 4, 0, size, delays=delays, powers=powers)
+
+
+def long_channel_table(packets, seed):
+    """Links flagged on channels longer than the prefix, both arithmetic modes."""
+    print("Channels longer than the prefix: 4x4, four symbols, standard map, registers at reset,")
+    print("%d packets (%d links) per point; LONG: links flagged LONG with L = CP, flagged: links"
+          % (packets, 16 * packets))
+    print("with any flag, both in percent; L: mean tap count")
+    print("%5s %4s %4s %-24s %4s | %6s %7s %6s | %6s %7s %6s" % (
+        "N", "CP", "P", "channel", "SNR", "LONG", "flagged", "L", "LONG", "flagged", "L"))
+    print("%45s | %-21s | %s" % ("", "double", "bit-accurate"))
+    fixed_power = ("1, 0.2, 0.25 @ 0, 10, 20",
+                   lambda rng, size: stim.channel_taps(rng, 4, 4, 1, size, equal=True,
+                                                       extra=[(10, 0.2 ** 0.5), (20, 0.5)]))
+    points = []
+    for n_log, cp in ((0, 16), (0, 8), (3, 128)):
+        equal = 3 * cp // 2
+        late = [0, 1, 2, 3] + list(range(cp + 4, cp + 8))
+        for precursor in (0, cp) if n_log == 0 else (0,):
+            points.append((n_log, cp, precursor, "%d equal @ 0-%d" % (equal, equal - 1),
+                           rayleigh(range(equal))))
+            points.append((n_log, cp, precursor, "4 + 4 @ 0-3, %d-%d" % (cp + 4, cp + 7),
+                           rayleigh(late, [2] * 4 + [1] * 4)))
+    points.append((0, 16, 0, *fixed_power))
+    for number, (n_log, cp, precursor, label, channel) in enumerate(points):
+        cfg = decision_config(n_log, cp == 8 << n_log, precursor)
+        for snr in (10.0, 30.0):
+            figures = decision_point(cfg, packets, [seed, 90, number, int(snr)], channel, snr)
+            print("%5d %4d %4d %-24s %4g | %6.1f %7.1f %6.2f | %6.1f %7.1f %6.2f" % (
+                cfg.size, cp, precursor, label, snr, *cells(figures, ("LONG", "flagged", "taps"))))
+    print()
+
+
+def short_channel_table(packets, seed):
+    """Flags, tap count and NMSE on clean short channels and on noise alone."""
+    print("Clean short channels: 4x4, four symbols, standard map, registers at reset, %d packets"
+          % packets)
+    print("(%d links) per point; links flagged NOISE_ONLY, LONG and EXCESS in percent, mean L and"
+          % (16 * packets))
+    print("NMSE in dB")
+    print("%5s %4s %4s %4s | %5s %5s %5s %6s %7s | %5s %5s %5s %6s %7s" % (
+        "N", "CP", "taps", "SNR", "NOISE", "LONG", "EXC", "L", "NMSE",
+        "NOISE", "LONG", "EXC", "L", "NMSE"))
+    print("%20s | %-32s | %s" % ("", "double", "bit-accurate"))
+    row = "%5s %4s %4s %4s | %5.1f %5.1f %5.1f %6.2f %7s | %5.1f %5.1f %5.1f %6.2f %7s"
+    names = ("NOISE_ONLY", "LONG", "EXCESS", "taps", "nmse")
+    for n_log in range(4):
+        for cp_eighth in (False, True):
+            cfg = decision_config(n_log, cp_eighth)
+            for taps in PROFILE_TAPS:
+                for snr in (10.0, 20.0, 30.0):
+                    key = [seed, 91, n_log, cp_eighth, taps, int(snr)]
+                    channel = lambda rng, size, taps=taps: stim.channel_taps(rng, 4, 4, taps, size)
+                    figures = decision_point(cfg, packets, key, channel, snr)
+                    print(row % (cfg.size, cfg.cp, taps, int(snr), *cells(figures, names)))
+    for n_log in (0, 3):
+        for cp_eighth in (False, True):
+            cfg = decision_config(n_log, cp_eighth)
+            figures = decision_point(cfg, packets, [seed, 92, n_log, cp_eighth], None, None)
+            print(row % (cfg.size, cfg.cp, "-", "-", *cells(figures, names)))
+    print("  rows without taps or SNR: Gaussian noise alone at 64 LSB rms in I and in Q")
+    print("  a link carries one flag at most, so the rest of the links carry none")
+    print()
+
+
+def band_map(size, first, last):
+    """Tones first to last and their mirror images used, the rest null."""
+    used = np.zeros(size, dtype=bool)
+    used[first:last + 1] = True
+    used[size - last:size - first + 1] = True
+    return used
+
+
+def noise_table(packets, seed):
+    """Header noise variance against the noise added by the stimulus, bit-accurate."""
+    print("Antenna noise variance: 4x4, four symbols, registers at reset, bit-accurate, %d packets"
+          % packets)
+    print("(%d antennas) per point; the header variance over the noise power added per sample,"
+          % (4 * packets))
+    print("as the ratio of the means and for the smallest and largest antenna, in dB")
+    print("%5s %-15s %4s %4s %7s %7s %7s" % ("N", "used tones", "taps", "SNR", "mean", "min", "max"))
+    points = [(0, stim.standard_used(0), "1-26, 38-63", taps, snr)
+              for taps, snr in ((12, 20.0), (12, 30.0), (8, 30.0))]
+    points += [(3, band_map(512, 6, 250), "6-250, 262-506", taps, 30.0) for taps in PROFILE_TAPS]
+    for n_log, used, label, taps, snr in points:
+        cfg = algo.Config(n_log=n_log)
+        cfg.tone_map = stim.map_words(used)
+        added = (stim.FULL_SCALE / 8.0) ** 2 / 10 ** (snr / 10)
+        ratios = []
+        for index in range(packets):
+            rng = np.random.default_rng([seed, 93, n_log, taps, int(snr), index])
+            cfg.training = stim.random_training(rng)
+            response = stim.channel_taps(rng, 4, 4, taps, cfg.size)
+            yi, yq, erase, _ = stim.receive(rng, cfg, response, snr, 8.0)
+            result = algo.estimate_packet(cfg, yi, yq, erase)
+            ratios += [fixed.float_value(value) / added for value in result["noise"]]
+        print("%5d %-15s %4d %4g %7.2f %7.2f %7.2f" % (
+            cfg.size, label, taps, snr, db(np.mean(ratios)), db(min(ratios)), db(max(ratios))))
+    print("  the added noise is 256^2 / 10^(SNR/10) per complex sample, before rounding to integers")
+    print()
+
+
+def offset_table(packets, seed):
+    """NMSE, tap count and flags against the timing of the first path, bit-accurate."""
+    print("Timing offset: N = 64, 4x4, four symbols, registers at reset but P, 30 dB, %d packets"
+          % packets)
+    print("(%d links) per point; Rayleigh taps at d, d + 1 and d + 2 with mean powers 1, e^-2.5"
+          % (16 * packets))
+    print("and e^-5, taps before 0 at the end of the response; bit-accurate NMSE in dB on the used")
+    print("tones, mean L and links with any flag in percent; both maps see the same draws")
+    print("%4s %4s | %7s %6s %7s | %7s %6s %7s" % (
+        "d", "P", "NMSE", "L", "flagged", "NMSE", "L", "flagged"))
+    print("%9s | %-22s | %s" % ("", "standard map", "every tone used"))
+    powers = np.exp(-2.5 * np.arange(3))
+    for number, delay in enumerate((0, -2, -3, 2, 3, 5)):
+        precursor = 4 if delay < 0 else 0
+        channel = rayleigh(range(delay, delay + 3), powers)
+        row = []
+        for used in (stim.standard_used(0), np.ones(64, dtype=bool)):
+            cfg = algo.Config(precursor=precursor)
+            cfg.tone_map = stim.map_words(used)
+            figure = decision_point(cfg, packets, [seed, 94, number], channel, 30.0)["fixed"]
+            row += [figure["nmse"], figure["taps"], figure["flagged"]]
+        print("%+4d %4d | %7s %6.2f %7.1f | %7s %6.2f %7.1f" % (delay, precursor, *row))
+    print()
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--channels", type=int, default=20)
@@ -458,7 +639,23 @@ def main(argv=None):
     parser.add_argument("--weak-antenna", action="store_true",
                         help="only the tables of antennas without signal (nearly silent, and noise "
                              "alone), with --channels packets per point")
+    parser.add_argument("--long", action="store_true",
+                        help="only the tap-decision tables (channels longer than the prefix, clean "
+                             "short channels and noise alone), with --channels links per point")
+    parser.add_argument("--offset", action="store_true",
+                        help="only the tables of the antenna noise variance and of timing offsets, "
+                             "with --channels links per point")
     args = parser.parse_args(argv)
+    if args.long:
+        packets = max(1, -(-args.channels // 16))
+        long_channel_table(packets, args.seed)
+        short_channel_table(packets, args.seed)
+        return 0
+    if args.offset:
+        packets = max(1, -(-args.channels // 16))
+        noise_table(packets, args.seed)
+        offset_table(packets, args.seed)
+        return 0
     if args.weak_antenna:
         weak_antenna_table(args.channels, args.seed)
         noise_alone_table(args.channels, args.seed)
