@@ -97,7 +97,7 @@ The block has one clock and one synchronous active-low reset.
    * - ``o_apb_prdata``
      - out
      - 32
-     - read data, zero when not reading
+     - read data, zero outside the access phase of a read
    * - ``o_apb_pready``
      - out
      - 1
@@ -1015,6 +1015,14 @@ A run of R unknown tones or fewer is therefore a linear ramp, and a longer run
 holds Va and ramps over its last R tones. With one known tone every tone takes
 its value.
 
+The interpolation follows a channel whose taps start at tap 0. One that
+starts d taps early or late turns in phase across the null tones, and the
+refills do not remove the error. On the standard tone map at N = 64 and 30
+dB, a 3-tap channel reaches about -39 dB NMSE at d = 0, -29 and -23 dB at d =
+-2 and -3 (with P = 4), and about -27, -19 and -16 dB at d = +2, +3 and +5,
+while with every tone used it stays between -37 and -41 dB (``make model
+MODEL_ARGS=--offset``).
+
 Transform
 ~~~~~~~~~
 
@@ -1189,8 +1197,13 @@ from the final sigma2 of its links s = 0 to Nss - 1.
 * An exponent above 127 gives the largest value, and one below -128 gives
   zero.
 
-The result is the noise per tone of the received data in the square of the
-output's units.
+The result is the power per tone of the noise region in the square of the
+output's units. It holds the received noise and the estimate's own error, so
+with null tones at high SNR it exceeds the noise. For the 12-tap 50 ns
+profile at 30 dB and N = 64 on the standard map it is 2.6 dB above the noise
+on average and up to 4.6 dB on one antenna, while at N = 512 with eleven
+null tones at DC and eleven at the band edge it stays within 0.1 dB (``make
+model MODEL_ARGS=--offset``).
 
 Output conversion
 ~~~~~~~~~~~~~~~~~
