@@ -1021,7 +1021,7 @@ refills do not remove the error. On the standard tone map at N = 64 and 30
 dB, a 3-tap channel reaches about -39 dB NMSE at d = 0, -29 and -23 dB at d =
 -2 and -3 (with P = 4), and about -27, -19 and -16 dB at d = +2, +3 and +5,
 while with every tone used it stays between -37 and -41 dB (``make model
-MODEL_ARGS=--offset``).
+MODEL_ARGS="--offset --channels 160"``).
 
 Transform
 ~~~~~~~~~
@@ -1203,7 +1203,7 @@ with null tones at high SNR it exceeds the noise. For the 12-tap 50 ns
 profile at 30 dB and N = 64 on the standard map it is 2.6 dB above the noise
 on average and up to 4.6 dB on one antenna, while at N = 512 with eleven
 null tones at DC and eleven at the band edge it stays within 0.1 dB (``make
-model MODEL_ARGS=--offset``).
+model MODEL_ARGS="--offset --channels 160"``).
 
 Output conversion
 ~~~~~~~~~~~~~~~~~

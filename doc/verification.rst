@@ -414,6 +414,21 @@ With the model self-test, ``tb_xform`` and ``tb_tapdet``, ``make test``
 makes 273 runs. The table groups the cases by the part of the interface
 specification they exercise.
 
+``tb_tapdet`` replays inverse blocks that ``dv/tests/gen_unit_vectors.py``
+writes with the model's decisions, noise results and antenna variances, and
+checks every one exactly. Besides random blocks of every kind it sends
+directed blocks for the first three rules of the decision at every N, both
+prefixes and P = 0, small, CP/2 and CP. Each of the tail, head and echo
+tests gets a block exactly on its boundary and one a step above it, blocks
+put power into the last N/16 taps of Omega and next to them, ``LONG_RATIO``
+= 0 turns off blocks that would trip the head or echo test, and blocks on
+which the tail test and a LONG test are both true show the order of the
+rules. Whole-link runs of 24 equal taps at 10 and 30 dB, the 5-tap channel
+on the standard map at N = 512 and the fixed-power case add the inverse
+blocks of every iteration. The generator works each decision out again from
+the power of the taps and stops on any difference from the model. Seed 1
+gives 2,050 blocks and 4,321 checks.
+
 .. list-table::
    :header-rows: 1
 
