@@ -1165,10 +1165,11 @@ Results
 ~~~~~~~
 
 These figures were measured by ``make accept`` with the defaults above (98
-runs, 208 channels per point, 18 min 49 s at ``-j 2``) on the RTL with the
-jammed-tone detector at its reset ``GAMMA`` and the sequencer's noise
-credit. The same run on the RTL before the noise credit gave the same
-figures.
+runs, 208 channels per point, 5 min 1 s at ``-j 2``) on the RTL with the
+present tap decision, its tail, head and echo tests included. Before those
+tests the same run gave the same accuracy and interference figures, and
+6,219 agreeing links (99.7%) with the lowest point at 97.1% (N = 512, 5
+taps, 30 dB).
 
 .. list-table::
    :header-rows: 1
@@ -1183,8 +1184,8 @@ figures.
      - +0.29 dB at N = 64, 5 taps, 30 dB
    * - Tap count
      - 95%
-     - met, 6,219 of 6,240 links agree (99.7%)
-     - 97.1% at N = 512, 5 taps, 30 dB
+     - met, 6,213 of 6,240 links agree (99.6%)
+     - 98.1% at N = 512, 8 taps, 15 dB
    * - Interference
      - 1 dB
      - met at all 56 points
@@ -1196,8 +1197,8 @@ figures.
 
 Every interferer tone was flagged by the detector and no other tone. On the
 clean runs the mean number of tones excised per link is at most 0.07 at N =
-64, and 0.76 to 0.89 at N = 512 from 0 to 10 dB, falling to 0.02 at 25 dB and
-0 at 30 dB.
+64, and 0.73 to 0.87 at N = 512 from 0 to 10 dB, falling to 0.03 at 25 dB and
+0.002 at 30 dB.
 
 Two earlier ``make accept`` runs with excision alone, on the RTL of their
 time, show what the detector fixed. With exactly three iterations, as now,

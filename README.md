@@ -43,7 +43,8 @@ SystemVerilog for one 320 MHz clock on ASAP7.
   from the received power before the first iteration, and the flagged tones
   are interpolated like erased ones. The header counts them per antenna.
 - Low-confidence flags (NOISE_ONLY, LONG, EXCESS, NO_TONES), a precursor
-  window for timing offsets, an echo test beyond the prefix, saturation and
+  window for timing offsets, tests for channels that run past the prefix,
+  for echoes beyond it and for early taps, saturation and
   erasure counts.
 - Malformed training aborts with a cause code and no partial estimate, with
   no recovery time. A packet with both banks full is dropped with NO_BANK.
@@ -150,7 +151,7 @@ figures of the requirements and of the design.
 | Same, N = 512 | 9,000 cycles | met: 6,907 cycles with BETA = 0 (6,373 in the `EXCISION_EN = 0` build); 7,343 to 7,355 at reset registers; 6,757 to 6,949 in the worst cases with GAMMA = 0; 7,494 in the worst cases found with the detector on (534 cycles of scans) | `make test` (`latency_n512`, `latency_excision`, `latency_worst_n512`, `latency_worst_detect_n512`) |
 | Transform engine latency, first word in to first word out | 2 N/8 + 32 | 33, 53, 86 and 151 cycles at N = 64, 128, 256 and 512 | `make test` (`tb_xform`) |
 | Accuracy, RTL NMSE against the double-precision model, 0 to 30 dB, 5/8/12 taps, N = 64 and 512, 208 channels per point | within 0.5 dB | met: largest difference +0.29 dB at all 42 points | `make accept` |
-| Tap count against the double-precision model, 10 dB and above | 95% | met: 99.7% (6,219 of 6,240), misses printed | `make accept` |
+| Tap count against the double-precision model, 10 dB and above | 95% | met: 99.6% (6,213 of 6,240), misses printed | `make accept` |
 | Interference, 20 dB interferer on 1 to 4 tones, excision and detector at reset | at most 1 dB worse | met at all 56 points, worst +0.77 dB (N = 64, 8 taps, 5 dB, four tones); every interferer tone flagged and no other tone | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
 | Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), the sequencer's noise credit (every size and build), refill contracts at every N in the default and `EXCISION_EN = 0` builds (job acceptance on both channels, feed gap and block order, excision gap and order), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 57 proofs and the bounded run pass in 11 min 18 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
@@ -180,8 +181,8 @@ Hadamard COVER, so only N_LOG differs from reset. The runs with and without
 the interferer use the same settings. The command prints the register words
 of every run, checks that they agree, and lists the tones excised per link on
 the channels without an interferer at each size and SNR. On those channels
-the mean is at most 0.07 per link at N = 64 and 0.76 to 0.89 at N = 512 from
-0 to 10 dB, falling to 0.02 at 25 dB and 0 at 30 dB.
+the mean is at most 0.07 per link at N = 64 and 0.73 to 0.87 at N = 512 from
+0 to 10 dB, falling to 0.03 at 25 dB and 0.002 at 30 dB.
 
 The model alone (`make model`) shows the same accuracy and tap-count
 results on one link with one symbol. The synthesis slack is the flow's
@@ -505,9 +506,44 @@ or check not yet built, or a known weakness, with its reason.
   because its neighbour mean is empty, so a map that uses every eighth tone
   turns the detector off and an erased neighbour can hide a jammed tone.
   Such tones are left to the excision pass (Design review, E6).
-- On clean channels at N = 512 and 0 to 10 dB, 0.76 to 0.89 tones per link
+- On clean channels at N = 512 and 0 to 10 dB, 0.73 to 0.87 tones per link
   are excised at the reset `BETA` (`make accept`), because noise alone
   trips the threshold there, and each excision costs the link a restart.
+- Noise alone does not always fall to Lmin with a flag. With P = CP about
+  a quarter of the links at N = 64 and more at N = 512 carry no flag, and
+  with P = 0 11% to 27% end as EXCESS with L = CP (`make model
+  MODEL_ARGS=--long` for P = 0), because the interpolation leaves correlated
+  noise on the taps next to tap 0 and the precursor window (Design review,
+  D7).
+- A channel more than about 2.5 CP long defeats the head test and is
+  mostly flagged NOISE_ONLY with L = Lmin rather than LONG with L = CP, and
+  a late cluster of a few per cent of a channel's power passes it at low
+  SNR (1% of links at N = 64, 10 dB, `make model MODEL_ARGS=--long`),
+  because both leave the head little above the rest of the inner region
+  (Design review, D6).
+- At N = 64 with CP = N/8, clean 8- and 12-tap profiles are mostly flagged
+  LONG at 20 and 30 dB (70% and 99% at 30 dB, `make model
+  MODEL_ARGS=--long`), because their taps or the interpolation leakage run
+  past 8 taps. The rules before the tests beyond the prefix did the same.
+- A channel that lies wholly in the precursor window (a timing offset of up
+  to P taps early) is flagged NOISE_ONLY with L = Lmin, although the window
+  keeps it, because the scan looks at taps 0 to CP - 1 only (`make model
+  MODEL_ARGS="--offset --channels 160"`, every tone used, d = -3).
+- A channel that starts 5 taps late on the standard map at N = 64 and 30
+  dB reaches only about -16 dB NMSE against -39 dB at d = 0 (`make model
+  MODEL_ARGS="--offset --channels 160"`), because the interpolation across
+  the null tones does not follow its phase. The double-precision model
+  loses the same.
+- The tap count of the RTL and of the double-precision model disagree on 5
+  to 14 of about 100 links at 40 to 50 dB with P > 0 at N = 512, because
+  the fixed-point floor of the taps sets Emax there (Design review, D8).
+  The acceptance points stop at 30 dB with P = 0.
+- The bit-accurate model loses 0.5 to 0.6 dB against double precision at N
+  = 128 and 256 with 5 taps at 30 dB (`make model MODEL_ARGS=--long`), and
+  0.8 dB at N = 512 with one symbol on a random map that uses 95% of the
+  tones (a probe of the model, which no make target repeats). Both lie
+  outside the acceptance points, which are met at N = 64 and 512 on the
+  standard map.
 - The bank chain proof (`tce_bank_chain`, `make formal`) carries the unit
   figures for two banks and the sequencer proof's largest configuration
   only (N = 64, 2x2, two iterations, PROCESS within 9,040 cycles), because
