@@ -1165,11 +1165,7 @@ Results
 ~~~~~~~
 
 These figures were measured by ``make accept`` with the defaults above (98
-runs, 208 channels per point, 5 min 1 s at ``-j 2``) on the RTL with the
-present tap decision, its tail, head and echo tests included. Before those
-tests the same run gave the same accuracy and interference figures, and
-6,219 agreeing links (99.7%) with the lowest point at 97.1% (N = 512, 5
-taps, 30 dB).
+runs, 208 channels per point, 5 min 1 s at ``-j 2``).
 
 .. list-table::
    :header-rows: 1
