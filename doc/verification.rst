@@ -3074,7 +3074,7 @@ is not available. ``scripts/netlist.py --netlist FILE`` runs the same checks
 on a netlist that is already there, and ``--memory-limit`` gives another
 figure.
 
-``make netlist`` stays out of CI because synthesis alone takes over an hour
+``make netlist`` stays out of CI because synthesis alone takes about an hour
 (first row of the table below). It is run before a release, on a machine
 with at least 12 GB available. Both checks run the default build only, because the reduced
 builds are not synthesized, and both run with zero delays, so they check
@@ -3089,9 +3089,9 @@ runs.
      - Wall time
      - Peak memory
      - Command
-   * - Whole-block synthesis, 826,770 cells, of the RTL with the noise
-       credit and the detector's neighbour test as a submodule
-     - 1 h 18 min
+   * - Whole-block synthesis, 836,824 cells, of the RTL with the tests
+       beyond the prefix in tapdet
+     - 1 h 0 min
      - 4.7 GB
      - ``make synth``
    * - Split into 106 module files
