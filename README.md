@@ -95,12 +95,12 @@ Other targets:
 
 CI aims at half an hour and must end well within 120 minutes on two cores.
 The last full run of `.ci/run`, in a fresh clone with an empty HOME, ran 58
-formal runs (57 proofs and the bounded engine run), 50 mutant rows (47
-killed, M23 proved equivalent, M32 and M36 waived) and 267 test runs (267
-passed, 0 failed), with 99.9% of lines, 99.2% of branches and 71 of 71
-cover points, in 35 min 15 s at `JOBS=2`. The machine was routing two to
-three layouts on its eight cores at the same time, and the step times were
-not recorded. The table gives the step times of an earlier run, which
+formal runs (57 proofs and the bounded engine run), 56 mutant rows (52
+killed, M23 and M52 proved equivalent, M32 and M36 waived) and 273 test runs
+(273 passed, 0 failed), with 99.9% of lines, 99.3% of branches and 71 of 71
+cover points, in 22 min 0 s at `JOBS=2`. The machine was routing a layout
+and synthesizing the whole block on its eight cores at the same time, and
+the step times were not recorded. The table gives the step times of an earlier run, which
 had 30 mutant rows and 223 test runs and took 14 min 43 s beside two layout
 runs:
 
@@ -129,7 +129,7 @@ use one core.
 ### Netlist checks
 
 Before a release, `make netlist` checks the gate-level netlist of the whole
-block, outside CI, because synthesis alone takes 1 h 18 min (`make
+block, outside CI, because synthesis alone takes about an hour (`make
 synth`, on a machine shared with layout runs). It runs
 `basic_4x4_n64` through the top-level testbench in Verilator on the netlist,
 every output beat compared exactly with the model, and it leaves reset from
@@ -160,8 +160,8 @@ figures of the requirements and of the design.
 | Tapdet noise queue: at most 9 inverse blocks wait for their noise result, held by the sequencer's noise credit, every size and build | proved, unbounded | pass, 3 to 4 s in each of the three builds | `make formal` (`tce_seq_credit`) |
 | Largest count of inverse blocks waiting for their noise result in simulation, limit 9 | at most 9 | 4 (4x4, N = 64), 1 at N = 512 | `make test` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
-| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 826,770 cells, 51 macros, worst setup slack +1,046.7 ps before placement, from the PROCESS bank select to the near GAMMA product of the detector's neighbour test | `make synth` |
-| Layout of every run of the plan, ASAP7, 320 MHz, setup at WC and hold at BC | no negative slack, no router DRC violation, every net routed | 17 of 24 runs at the current flow settings, all clean, worst setup +356.2 ps (`tce_layout_ingest`) and worst hold +4.6 ps (`tce_layout_sdf`), table in the Layout section. The other 7 routed clean only with the earlier port reference (known issues) | `make pnr UNIT=...` |
+| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 836,824 cells, 51 macros, worst setup slack +981.3 ps before placement, from the PROCESS bank select to the near GAMMA product of the detector's neighbour test | `make synth` |
+| Layout of every run of the plan, ASAP7, 320 MHz, setup at WC and hold at BC | no negative slack, no router DRC violation, every net routed | 18 of 24 runs at the current flow settings, all clean, worst setup +356.2 ps (`tce_layout_ingest`) and worst hold +4.6 ps (`tce_layout_sdf`), table in the Layout section. The other 6 routed clean only with the earlier port reference (known issues) | `make pnr UNIT=...` |
 | Paths between units on the whole-block netlist, slow corner, no wires | on every path one half within 625 ps (30% of the period less 10% for the wire) | met: 0 of 15,190 driver and loader pairs fail, 3,295 untimed (unused inputs and constant bits); closest `o_pkt_done` into `tce_csr`, 989.3 and 618.4 ps | `make boundary` |
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 222,518 cells, of which the detector 144,281 (94,351 and its neighbour test 49,930), worst setup slack +201.6 ps before placement, from the PROCESS bank select to the near GAMMA product | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
@@ -190,7 +190,7 @@ estimate before placement, with no wires and no clock tree.
 
 ## Layout
 
-The whole block synthesizes to 826,770 cells (`make synth`), far more than
+The whole block synthesizes to 836,824 cells (`make synth`), far more than
 one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
 most of a run's memory, from 1.2 GB for 546 cells to 14.9 GB for 38,889
 in the runs below (0.3 to 0.6 GB per 1,000 cells in those of 13,000 cells
@@ -237,7 +237,7 @@ of the RAM clock pins.
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
 | tce_refill | 107,514 | `tce_layout_interp` 17,862, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register, and output lanes 1 to 6 of the interpolating feed's neighbour selection and ramp arithmetic |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_layout_cross` 9,800, `tce_xform_reorder` 13,217 and 8 macros, `tce_layout_xform` 15,171 | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and output lanes 0 to 6 of the cross-lane butterfly |
-| tce_tapdet | 59,692 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 30,786 | tap lanes 0 to 5 (their squares, pair sums and three-tap energies) |
+| tce_tapdet | 69,541 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 37,033 | tap lanes 0 to 5 (their squares, pair sums, inner-region sums and maxima and three-tap energies) |
 | tce_seq | 26,253 | `tce_seq` | nothing |
 | tce_out | 19,406 | `tce_out` | nothing |
 | tce_csr | 37,708 | `tce_csr` | nothing |
@@ -322,10 +322,10 @@ These are the routed runs, each row as `syn/report.py` prints it after
 time is the sum of its steps, on a machine shared with other jobs. The
 first table holds the runs routed with the current `syn/config.mk` and
 `syn/constraint.sdc` (port delays counted from the clock tree and macros
-spaced for the clock buffers since revision c8108d4). Their RTL is that of
-this revision, apart from one assertion of `tce_mem` and one comment added
-since, which synthesis does not see. `tce_layout_ingest` routes here for
-the first time. The second table keeps the figures of the runs that routed
+spaced for the clock buffers since revision c8108d4). Each run laid out
+the present RTL of its modules, apart from one assertion of `tce_mem` and
+one comment added since, which synthesis does not see. `tce_layout_tapdet`
+holds the tests beyond the prefix of the tap decision. The second table keeps the figures of the runs that routed
 clean before revision c8108d4 and have not been repeated since.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
@@ -340,7 +340,8 @@ clean before revision c8108d4 and have not been repeated since.
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 994.2 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.0 GB | 38 min |
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1244.0 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.3 GB | 35 min |
 | `tce_xform_reorder` | 13,217 and 8 macros | 3,996 | 26.3% | 841.4 / 0.0 | 15.7 / 0.0 | 0 | 0 | 7.9 GB | 71 min |
-| `tce_layout_tapdet` | 30,786 | 4,168 | 30.9% | 511.3 / 0.0 | 29.3 / 0.0 | 0 | 0 | 10.7 GB | 64 min |
+| `tce_layout_tapdet` | 37,033 | 4,980 | 30.8% | 611.3 / 0.0 | 22.6 / 0.0 | 0 | 0 | 11.1 GB | 73 min |
+| `tce_seq` | 26,253 | 3,610 | 32.2% | 434.7 / 0.0 | 48.3 / 0.0 | 0 | 0 | 9.5 GB | 71 min |
 | `tce_layout_ingest` | 38,889 | 5,266 | 32.1% | 356.2 / 0.0 | 29.7 / 0.0 | 0 | 0 | 14.9 GB | 79 min |
 | `tce_layout_detect` | 25,834 | 3,424 | 30.7% | 822.6 / 0.0 | 23.0 / 0.0 | 0 | 0 | 9.1 GB | 49 min |
 | `tce_ingest_ls` | 28,667 | 3,355 | 30.7% | 563.4 / 0.0 | 31.2 / 0.0 | 0 | 0 | 9.7 GB | 55 min |
@@ -360,7 +361,6 @@ at the current revision before a release.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tce_seq` | 26,253 | 3,699 | 33.0% | 649.5 / 0.0 | 50.3 / 0.0 | 0 | 0 | 9.9 GB | 45 min |
 | `tce_out` | 19,406 | 2,701 | 33.9% | 1050.4 / 0.0 | 38.6 / 0.0 | 0 | 0 | 7.2 GB | 135 min |
 | `tce_layout_xform` | 15,171 | 4,197 | 33.9% | 1626.9 / 0.0 | 22.9 / 0.0 | 0 | 0 | 8.7 GB | 109 min |
 | `tce_layout_refill` | 24,141 | 3,602 | 32.2% | 947.8 / 0.0 | 27.1 / 0.0 | 0 | 0 | 8.4 GB | 40 min |
@@ -450,9 +450,9 @@ and a loading half of 618.4 ps.
 Each item is a missed target, a failing test kept in the suite, a feature
 or check not yet built, or a known weakness, with its reason.
 
-- Layout (`make pnr`) has routed 17 of the 24 runs of the plan at the
+- Layout (`make pnr`) has routed 18 of the 24 runs of the plan at the
   current `syn/config.mk` and `syn/constraint.sdc`, all clean. The other
-  seven (`tce_seq`, `tce_out`, `tce_layout_xform`, `tce_layout_refill`,
+  six (`tce_out`, `tce_layout_xform`, `tce_layout_refill`,
   `tce_layout_near`, `tce_refill_excise` and `tce_csr`) routed clean only
   before the port delays came to count from
   the clock tree and must be repeated (Layout section), because detailed
@@ -471,8 +471,8 @@ or check not yet built, or a known weakness, with its reason.
   it that samples an output, would see less setup slack than the run
   reports, and `make boundary` bounds such paths at synthesis only.
 - The jammed-tone detector takes 144,281 of the 222,518 cells of
-  `tce_ingest` (`make synth UNIT=tce_ingest`) and raises the whole block to
-  826,770 cells from 666,918 (`make synth`), mostly in the 64 squares and
+  `tce_ingest` (`make synth UNIT=tce_ingest`), about a sixth of the whole
+  block's 836,824 (`make synth`), mostly in the 64 squares and
   the per-tone products of its scan front end, because the scans take one
   raw read of all four planes per cycle (Tundra-CE design, "Jammed-tone
   detector").
