@@ -78,7 +78,7 @@ Other targets:
 | `make lint` | Verilator -Wall and slang on the default, `EXCISION_EN=0` and `NUM_BANKS=1` builds, and the C register header compiled as C99 with warnings as errors |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | model self-test, `tb_xform`, `tb_tapdet` and every case of `dv/tests/cases` on its builds, built with coverage |
-| `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate); `MODEL_ARGS=--detector` gives the jammed-tone detector's tables instead, and `MODEL_ARGS=--weak-antenna` the flag rates of an antenna that carries almost nothing |
+| `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate); `MODEL_ARGS=--detector` gives the jammed-tone detector's tables instead, `MODEL_ARGS=--weak-antenna` the flag rates of an antenna that carries almost nothing, `MODEL_ARGS=--long` the tap decision on channels longer than the prefix, clean channels and noise, and `MODEL_ARGS=--offset` the antenna noise variance and the cost of a timing offset |
 | `make accept` | acceptance runs on the RTL (long, outside CI), failing on a missed figure, a run that differs from the bit-accurate model or one that does not complete; `ACCEPT_ARGS=--model` runs the same points on the model alone, with no build, and `ACCEPT_ARGS=--edge` runs interferers at the band edge instead, outside the acceptance points |
 | `make synth` | ASAP7 synthesis and timing at 320 MHz (`UNIT=tce_xform` for the engine alone) |
 | `make pnr` | the OpenROAD flow to routing for one run of the layout plan (`UNIT=...`), then `syn/report.py` |
