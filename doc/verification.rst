@@ -3095,38 +3095,38 @@ runs.
      - 4.7 GB
      - ``make synth``
    * - Split into 106 module files
-     - 8 s
+     - 10 s
      - 0.2 GB in the script itself
      - ``make netlist`` (top-level case)
    * - Standard cells to gates, 106 Yosys runs, two at a time
-     - 136 s, longest run 31 s
-     - 1.25 GB in the largest run (the jammed-tone detector)
+     - 146 s, longest run 33 s
+     - 1.28 GB in the largest run (the jammed-tone detector)
      - same
    * - Verilation of 20 blocks, two at a time
-     - 206 s, longest run 57 s
+     - 306 s, longest run 82 s
      - 1.43 GB in the largest run (the lane twiddles of ``tce_xform``)
      - same
    * - C++ compile of 20 blocks at ``-O0``, two at a time
-     - 321 s, longest run 74 s
-     - 0.54 GB in the largest run
+     - 495 s, longest run 104 s
+     - 0.56 GB in the largest run
      - same
    * - Testbench build and link
-     - 173 s
-     - 4.66 GB
+     - 244 s
+     - 4.61 GB
      - same
    * - ``basic_4x4_n64`` run on the netlist, 268 checks passed
-     - 8 s
-     - 0.14 GB
-     - same
-   * - Whole top-level case from an empty build folder
-     - 14 min 14 s
-     - 4.66 GB in its largest step
+     - 15 s
+     - 0.08 GB
      - same
    * - Icarus build of the netlist and harness
-     - 71 s
-     - 8.66 GB
+     - 82 s
+     - 8.77 GB
      - ``make netlist`` (reset check)
    * - Icarus reset run, 407 checked cycles, 2,444 checks passed
-     - 93 s
-     - 3.13 GB
+     - 116 s
+     - 3.17 GB
      - same
+   * - Both checks from an empty build folder, synthesis already done
+     - 23 min 38 s
+     - 8.77 GB in its largest step
+     - ``make netlist``
