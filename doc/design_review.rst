@@ -278,7 +278,7 @@ Sequencer reading
        = 64 and 6,949 at N = 512, with every link excising in both passes or
        a mixed pattern, and noise-only packets, all with ``GAMMA`` = 0. With
        the jammed-tone detector at the reset ``GAMMA`` the worst cases found
-       take 1,196 and 7,494 cycles.
+       take 1,196 and 7,495 cycles.
      - ``latency_worst_n64``, ``latency_worst_n512``,
        ``latency_worst_detect_n64``, ``latency_worst_detect_n512``,
        ``latency_worst_no_excision``, ``latency_excision``

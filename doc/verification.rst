@@ -943,23 +943,23 @@ difference is the cost of the scans.
      - 7,343 - 6,809 = 534
    * - Weak interferers
      - 1,196 (every link excises in both passes)
-     - 7,365 to 7,459
+     - 7,354 to 7,432
    * - Jam packets of the worst case without the detector
      - 1,180
-     - 7,422 and 7,494
+     - 7,293 and 7,495
    * - Mixed packets of the same
      - 1,169
      - 7,411
    * - Noise only
      - 1,145 and 1,129
-     - 7,279 and 7,412
+     - 7,279 and 7,307
    * - Largest
      - 1,196, 84 cycles of margin
-     - 7,494, 1,506 cycles of margin
+     - 7,495, 1,505 cycles of margin
 
 Adding the scan cost to the worst case without the detector (1,149 and 6,949
 cycles) gives 1,235 and 7,483, but that sum is not a bound. At N =
-512 the jam packet at CP = N/8 takes 7,494 cycles, 11 more, because the
+512 the jam packet at CP = N/8 takes 7,495 cycles, 12 more, because the
 flags change which tones the excision passes find, and the worst patterns
 without the detector came from a random search, not from a proof. Both
 figures are the largest found and stay well within their limits, with the

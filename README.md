@@ -148,7 +148,7 @@ figures of the requirements and of the design.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | met: 957 cycles with BETA = 0 (871 in the `EXCISION_EN = 0` build, which has no detector); 1,125 to 1,158 over ten channels at reset registers; 1,055 to 1,149 in the worst cases with GAMMA = 0 (every link excising in both passes, a mixed pattern, noise only, both prefixes); 1,196 in the worst cases found with the detector on (GAMMA at reset, 86 cycles of scans) | `make test` (`latency_n64`, `latency_excision`, `latency_worst_n64`, `latency_worst_detect_n64`) |
-| Same, N = 512 | 9,000 cycles | met: 6,907 cycles with BETA = 0 (6,373 in the `EXCISION_EN = 0` build); 7,343 to 7,355 at reset registers; 6,757 to 6,949 in the worst cases with GAMMA = 0; 7,494 in the worst cases found with the detector on (534 cycles of scans) | `make test` (`latency_n512`, `latency_excision`, `latency_worst_n512`, `latency_worst_detect_n512`) |
+| Same, N = 512 | 9,000 cycles | met: 6,907 cycles with BETA = 0 (6,373 in the `EXCISION_EN = 0` build); 7,280 to 7,343 at reset registers; 6,757 to 6,949 in the worst cases with GAMMA = 0; 7,495 in the worst cases found with the detector on (534 cycles of scans) | `make test` (`latency_n512`, `latency_excision`, `latency_worst_n512`, `latency_worst_detect_n512`) |
 | Transform engine latency, first word in to first word out | 2 N/8 + 32 | 33, 53, 86 and 151 cycles at N = 64, 128, 256 and 512 | `make test` (`tb_xform`) |
 | Accuracy, RTL NMSE against the double-precision model, 0 to 30 dB, 5/8/12 taps, N = 64 and 512, 208 channels per point | within 0.5 dB | met: largest difference +0.29 dB at all 42 points | `make accept` |
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.6% (6,213 of 6,240), misses printed | `make accept` |
