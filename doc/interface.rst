@@ -1117,11 +1117,10 @@ alone exceeds by a factor of a few at most. Values of ``LONG_RATIO`` below
 about 8 therefore flag most links, noise and clean channels alike.
 
 Rules 2 and 3 leave out the last N/16 taps of Omega, just before tap 0 (or
-before the precursor window), whose sum Snoise - Sinner is the subject of
-rule 1. The interpolation across a wide band of
-unknown tones leaves part of the channel there as leakage, and on the
-standard tone map at N = 512 the largest tap of Omega is tap N - 1 or N - 2
-in most links of a clean 5-tap channel. Those taps still count in Emax,
+before the precursor window), whose sum Snoise - Sinner rule 1 tests. The
+interpolation across a wide band of unknown tones leaves part of the channel
+there as leakage, and on the standard tone map at N = 512 the largest tap of
+Omega is tap N - 1 or N - 2 in most links of a clean 5-tap channel. Those taps still count in Emax,
 Snoise and the noise of the link. A channel whose first taps arrive earlier
 than the precursor window allows puts them there too. They raise Emax above
 every E3, and rule 1 clamps and flags such a link when they carry more power
