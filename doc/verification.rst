@@ -1362,9 +1362,10 @@ Results
 ~~~~~~~
 
 These figures were measured by ``make test`` and ``make coverage-report``
-(the two steps of ``make coverage``) in the last ``.ci/run``, over 267 runs,
-all of them passing. The eleven cases added to the 240 runs before them
-left every figure and unreached point as it was.
+(the two steps of ``make coverage``) in the last ``.ci/run``, over 273 runs,
+all of them passing. The tests beyond the prefix in ``tce_tapdet`` are
+reached on every line and branch, and the unreached points are those of the
+run before them.
 
 .. list-table::
    :header-rows: 1
@@ -1374,10 +1375,10 @@ left every figure and unreached point as it was.
      - Result
    * - Lines
      - 90%
-     - 2,938 of 2,939 (99.9%)
+     - 2,969 of 2,970 (99.9%)
    * - Branches
      - 90%
-     - 846 of 852 (99.2%)
+     - 860 of 866 (99.3%)
    * - Cover points
      - all
      - 71 of 71

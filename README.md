@@ -166,7 +166,7 @@ figures of the requirements and of the design.
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 222,518 cells, of which the detector 144,281 (94,351 and its neighbour test 49,930), worst setup slack +201.6 ps before placement, from the PROCESS bank select to the near GAMMA product | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (reset check) |
-| Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.2% of branches, 71 of 71 cover points | `make coverage` |
+| Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.3% of branches, 71 of 71 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 56 rows, the 30 of the first draw, 12 drawn later from the detector, DETECT state, noise credit and CFG3 lines, 8 drawn per file from the sequencer, neighbour test and power sum lines and 6 from the tests beyond the prefix in tce_tapdet: 52 killed, 2 proved equivalent with eqy (M23, M52), 2 survived and waived (M32, M36) | `make mutants`, `make equiv` |
 
 The latency is counted from the input TLAST handshake to the first cycle in
