@@ -1018,7 +1018,7 @@ its value.
 The interpolation follows a channel whose taps start at tap 0. One that
 starts d taps early or late turns in phase across the null tones, and the
 refills do not remove the error. On the standard tone map at N = 64 and 30
-dB, a 3-tap channel reaches about -39 dB NMSE at d = 0, -29 and -23 dB at d =
+dB (4x4, four training symbols, three iterations, registers at reset, SNR as the signal summed over the streams against the noise per receive tone), a 3-tap channel reaches about -39 dB NMSE at d = 0, -29 and -23 dB at d =
 -2 and -3 (with P = 4), and about -27, -19 and -16 dB at d = +2, +3 and +5,
 while with every tone used it stays between -37 and -41 dB (``make model
 MODEL_ARGS="--offset --channels 160"``).
@@ -1076,74 +1076,102 @@ Tap statistics and decision
 
 The inverse transform gives taps h[t] at exponent e_h. The tap power is
 ``p[t] = h.I^2 + h.Q^2`` of the mantissas. The noise region is Omega = [CP, N
-- P) with ``|Omega|`` = N - P - CP taps. Two parts of it serve the tests
+- P) with ``|Omega|`` = N - P - CP taps. Three parts of it serve the tests
 beyond the prefix. The head is [CP, 2 CP), the CP taps that follow the
 prefix. The inner region Omega' = [CP, N - P - N/16) is Omega less its last
-N/16 taps, with ``|Omega'|`` = N - P - CP - N/16 taps. Both lie inside Omega
-for every N, CP and P.
+N/16 taps (the tail), with ``|Omega'|`` = N - P - CP - N/16 taps. The far
+region Phi = [N - P - 5N/16, N - P - N/16) is the last N/4 taps of Omega'.
+All three lie inside Omega for every N, CP and P.
 
 * Emax is the largest p over Omega, Snoise the sum of p over Omega and Sin the
   sum of p over the other taps.
-* Shead is the sum of p over the head, Sinner the sum of p over Omega' and
-  Xmax the largest p over Omega'.
+* Shead is the sum of p over the head, Sinner the sum of p over Omega', Xmax
+  the largest p over Omega' and Sfar the sum of p over Phi.
 * ``E3(i) = p[i-3] + p[i-2] + p[i-1]`` for i = 3 to CP. The hit is the
   largest i with E3(i) > 3 Emax. There may be none.
 
 The decision takes the first rule that applies:
 
-1. ``Snoise - Sinner > Sin``: L = CP, flag EXCESS.
+1. ``Snoise - Sinner > 2 Sin``: L = CP, flag EXCESS.
 2. ``LONG_RATIO`` is not zero and
-   ``Shead * (|Omega'| + 2 CP) > 3 CP * Sinner``: L = CP, flag LONG.
-3. ``LONG_RATIO`` is not zero and
    ``Xmax * (|Omega'| - 1) > LONG_RATIO * (Sinner - Xmax)``: L = CP, flag
    LONG.
-4. No hit: L = Lmin, flag NOISE_ONLY.
-5. The hit is CP: L = CP, flag LONG.
-6. Snoise > Sin: L = CP, flag EXCESS.
-7. Otherwise L = max(hit, Lmin), no flag.
+3. ``Sin * N/4 <= 8 (CP + P) * Sfar`` and
+   ``2 Sinner * N/4 <= 5 |Omega'| * Sfar``: L = Lmin, flag NOISE_ONLY.
+4. ``LONG_RATIO`` is not zero and
+   ``Shead * (|Omega'| + 2 CP) > 3 CP * Sinner``: L = CP, flag LONG.
+5. ``2 (Snoise * N/4 - |Omega| * Sfar) > Sin * N/4 - (CP + P) * Sfar``: L =
+   CP, flag EXCESS.
+6. No hit: L = Lmin, flag NOISE_ONLY.
+7. The hit is CP: L = CP, flag LONG.
+8. Otherwise L = max(hit, Lmin), no flag.
 
-Every quantity is an exact integer. Shead is below 2^39 and Sinner below
-2^40, and every product above fits 49 bits unsigned.
+Every quantity is an exact integer and every side of a comparison above
+fits 52 bits signed.
 
-Rules 2 and 3 find a channel longer than the prefix, which the scan alone
-cannot find, because Emax is then one of the channel's own taps. Rule 2 finds
-a channel that runs on past the prefix. Written out, it says that the mean
-tap power of the head exceeds three times the mean over the rest of Omega',
-the ``|Omega'|`` - CP taps from 2 CP on. Noise spreads evenly over the taps,
-so the two means stay close on a short channel, while the late taps of a long
-one land in the head. Rule 3 finds a single echo further out. It compares the
-largest tap of Omega' with the mean of the other taps of Omega', which noise
-alone exceeds by a factor of a few at most. Values of ``LONG_RATIO`` below
-about 8 therefore flag most links, noise and clean channels alike.
+Rule 1 catches a channel whose first taps arrive earlier than the precursor
+window allows, because they land in the tail. It needs twice the power of
+the taps inside, so that the interpolation leakage described below cannot
+trip it on noise alone.
 
-Rules 2 and 3 leave out the last N/16 taps of Omega, just before tap 0 (or
-before the precursor window), whose sum Snoise - Sinner rule 1 tests. The
-interpolation across a wide band of unknown tones leaves part of the channel
-there as leakage, and on the standard tone map at N = 512 the largest tap of
-Omega is tap N - 1 or N - 2 in most links of a clean 5-tap channel. Those taps still count in Emax,
-Snoise and the noise of the link. A channel whose first taps arrive earlier
-than the precursor window allows puts them there too. They raise Emax above
-every E3, and rule 1 clamps and flags such a link when they carry more power
-than the taps inside. It comes first because the leakage next to such taps
+Rules 3 and 5 take the far region as the noise floor. A channel of up to
+about half the symbol leaves it to noise and leakage, and it lies clear of
+the taps next to tap 0 on either side. Rule 3 finds a link with no channel.
+Its taps inside carry at most 8 times the mean tap power of the far region,
+and the inner region at most 2.5 times. Rule 5 finds a channel that runs on
+past the prefix. Above the noise floor it puts at least half as much power
+beyond the prefix as inside.
+
+The two factors of rule 3 are set by the interpolation across null tones.
+With noise alone, the ramps and held values across a wide band of unknown
+tones turn the noise of the known tones at its edges into power that gathers
+in the taps next to tap 0, on both sides. On the standard tone maps that
+power reaches several times the mean tap power inside the prefix, and it
+spreads a little into the inner region, so noise alone would otherwise have
+a hit near tap 0. A link whose channel power inside the prefix is of the
+same order is flagged NOISE_ONLY as well (see the limits below).
+
+Rules 2 and 4 find channels longer than the prefix that rule 5 can miss,
+because their late taps hold only part of the power. Rule 2 finds a single
+echo. It compares the largest tap of Omega' with the mean of the other taps
+of Omega', which noise alone exceeds by a factor of a few at most. Values of
+``LONG_RATIO`` below about 8 therefore flag most links, noise and clean
+channels alike. Rule 4 finds late taps just past the prefix. Written out, it
+says that the mean tap power of the head exceeds three times the mean over
+the rest of Omega', the ``|Omega'|`` - CP taps from 2 CP on.
+
+The tests beyond the prefix leave out the tail just before tap 0 (or before
+the precursor window). The interpolation across a wide band of unknown tones
+leaves part of the channel there as leakage, and on the standard tone map at
+N = 512 the largest tap of Omega is tap N - 1 or N - 2 in most links of a
+clean 5-tap channel. Those taps still count in Emax, Snoise and the noise of
+the link. Rule 1 comes before rule 2, because the leakage next to early taps
 can stand out as an echo in Omega'.
 
-The rules have limits that software should know. A channel more than about
-2.5 CP taps long fills the rest of Omega' as well as the head, so rule 2
-misses it, and the link is mostly flagged NOISE_ONLY with L = Lmin instead.
-A channel whose late taps hold only a few per cent of its power can pass
-rule 2 at low SNR.
+The rules have limits that software should know. On the standard tone maps
+a link whose channel is weak against the noise falls to Lmin with
+NOISE_ONLY: at 4x4, four symbols and reset registers, between 25% and 45% of
+the links of the 5- to 12-tap profiles at 5 dB and up to 7% at 10 dB, from
+the SNR summed over the streams against the noise per receive tone (``make
+model MODEL_ARGS=--long``). A channel that fills most of the symbol, so that
+the far region holds channel as well, is flagged NOISE_ONLY too, and so is a
+channel more than about 2.5 CP taps long with P = CP. A channel whose late
+taps hold only a few per cent of its power can pass every rule at low SNR.
 
 For example, take N = 64, CP = 16 and P = 0, so the head is taps 16 to 31,
-Omega' is taps 16 to 59, ``|Omega'|`` = 44 and the taps inside are 0 to 15. A
-noise region in which every tap has p = 100 gives Shead = 1,600 and Sinner =
-4,400, and 1,600 * 76 = 121,600 stays below 3 * 16 * 4,400 = 211,200. Raising
-taps 16 to 23 to p = 2,000 gives Shead = 16,800 and Sinner = 19,600, and
-16,800 * 76 = 1,276,800 exceeds 940,800, so rule 2 applies. With p = 10,000
-on tap 40 alone instead, Sinner = 14,300 and 10,000 * 43 = 430,000 exceeds 24
-* 4,300 = 103,200 at the reset ``LONG_RATIO``, so rule 3 applies. A tap of p
-= 10,000 at tap 62 meets neither test beyond the prefix, but with every tap
-inside at p = 100 the last four taps carry 10,300 against Sin = 1,600, so
-rule 1 applies.
+Omega' is taps 16 to 59, ``|Omega'|`` = 44, Phi is taps 44 to 59 and the
+taps inside are 0 to 15. With p = 100 on every tap of Omega, Sfar = 1,600
+and Sinner = 4,400. Taps inside at p = 700 each give Sin = 11,200, and 11,200
+* 16 = 179,200 stays within 8 * 16 * 1,600 = 204,800, while 2 * 4,400 * 16 =
+140,800 stays within 5 * 44 * 1,600 = 352,000, so rule 3 applies. With a
+channel of Sin = 40,000 inside, rule 3 does not apply, and rule 5 compares 2
+* (4,800 * 16 - 48 * 1,600) = 0 with 40,000 * 16 - 16 * 1,600 = 614,400, so
+the scan decides. Raising taps 16 to 31 to p = 2,000 with the same channel
+inside gives Shead = 32,000, Sinner = 34,800 and Snoise = 35,200. Rule 3
+does not apply, and 32,000 * 76 = 2,432,000 exceeds 3 * 16 *
+34,800 = 1,670,400, so rule 4 applies. A tap of p = 10,000 at tap 62 alone,
+with the taps inside at p = 100, gives Snoise - Sinner = 10,300 against 2 Sin
+= 3,200, so rule 1 applies.
 
 Noise of a link
 ~~~~~~~~~~~~~~~
@@ -1199,7 +1227,7 @@ from the final sigma2 of its links s = 0 to Nss - 1.
 The result is the power per tone of the noise region in the square of the
 output's units. It holds the received noise and the estimate's own error, so
 with null tones at high SNR it exceeds the noise. For the 12-tap 50 ns
-profile at 30 dB and N = 64 on the standard map it is 2.6 dB above the noise
+profile at 30 dB (4x4, four training symbols, three iterations, registers at reset, SNR as the signal summed over the streams against the noise per receive tone) and N = 64 on the standard map it is 2.6 dB above the noise
 on average and up to 4.6 dB on one antenna, while at N = 512 with eleven
 null tones at DC and eleven at the band edge it stays within 0.1 dB (``make
 model MODEL_ARGS="--offset --channels 160"``).

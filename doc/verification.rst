@@ -248,11 +248,13 @@ The other keys belong to the generator.
        ``precursor``, ``lmin``, ``out_scale``, ``beta``, ``long_ratio``,
        ``gamma``, ``sigma2_floor`` ([mantissa, exponent]), ``idle_limit``,
        ``cover``,
-       ``tone_map`` (``standard``, ``random`` with ``density``, ``none`` or
-       16 words), ``training`` (``random`` or 32 words), ``slice``, ``apply``
+       ``tone_map`` (``standard``, ``random`` with ``density``, ``none``,
+       ``{"band": [first, last]}`` or 16 words), ``training`` (``random``
+       or 32 words), ``slice``, ``apply``
      - writes CFG0 to CFG2 and the named registers and tables (CFG3 only
        with ``gamma``), then APPLY unless ``apply`` is false. ``slice``
-       keeps only part of the writes.
+       keeps only part of the writes. A band map uses tones first to last
+       and N - last to N - first.
    * - ``write``, ``read``
      - ``addr`` (number or register name), ``data``, ``strb``, ``err``,
        ``mask``
@@ -330,10 +332,10 @@ The other keys belong to the generator.
      - ``flags``, ``taps``, ``taps_max``
      - makes generation fail unless every link of the last packet step's
        estimate carries exactly the flag ``flags`` (``LONG``, ``EXCESS``,
-       ``NOISE_ONLY``, ``NO_TONES`` or ``none``), has L equal to ``taps``
-       (a number or ``cp``) and has L no larger than ``taps_max``. Each
-       key is checked only when given, and the failure lists every link
-       that misses.
+       ``NOISE_ONLY``, ``NO_TONES`` or ``none``, or ``LONG_OR_EXCESS`` for
+       LONG, EXCESS or both), has L equal to ``taps`` (a number, ``cp`` or
+       ``lmin``) and has L no larger than ``taps_max``. Each key is checked
+       only when given, and the failure lists every link that misses.
    * - ``random_packets``
      - ``count``, ``n_log``, ``jammed``
      - configurations, tone maps and training drawn from the seed, one

@@ -54,7 +54,13 @@ module tce_tapdet
   localparam int HEAD_SUM_W = 39;
   localparam int INNER_SUM_W = 40;
   localparam int PRODUCT_W = 49;
-  localparam int TAIL_W = NOISE_SUM_W + 1;
+  localparam int TAIL_W = NOISE_SUM_W + 2;
+
+  // Noise and excess tests against the far region
+  localparam int WEIGHT_W = 12;
+  localparam int FAR_PRODUCT_W = QUAD_W + WEIGHT_W + 1;
+  localparam int BOUND_W = 52;
+  localparam int QUARTER_IN_W = BOUND_W - 7;
 
   typedef struct packed {
     logic [LINK_W-1:0]  link;
@@ -71,17 +77,21 @@ module tce_tapdet
   endfunction
 
   // Packet constants
-  logic [  TONES_W-1:0] tones_r;
-  logic [TAP_IDX_W-1:0] cp_r;
-  logic [   WORD_W-1:0] cp_words_r;
-  logic [   WORD_W-1:0] head_end_r;
-  logic [  TONES_W-1:0] noise_end_r;
-  logic [  TONES_W-1:0] inner_end_r;
-  logic [  TONES_W-1:0] omega_count_r;
-  logic [  TONES_W-1:0] peak_weight_r;
-  logic [  TONES_W-1:0] head_weight_r;
-  logic [  TONES_W-1:0] cp_triple_r;
-  logic [          3:0] log_tones_r;
+  logic        [  TONES_W-1:0] tones_r;
+  logic        [TAP_IDX_W-1:0] cp_r;
+  logic        [   WORD_W-1:0] cp_words_r;
+  logic        [   WORD_W-1:0] head_end_r;
+  logic        [  TONES_W-1:0] noise_end_r;
+  logic        [  TONES_W-1:0] inner_end_r;
+  logic        [  TONES_W-1:0] omega_count_r;
+  logic        [  TONES_W-1:0] peak_weight_r;
+  logic        [  TONES_W-1:0] head_weight_r;
+  logic        [  TONES_W-1:0] cp_triple_r;
+  logic        [          3:0] log_tones_r;
+  logic        [  TONES_W-1:0] far_start_r;
+  logic        [ WEIGHT_W-1:0] noise_weight_r;
+  logic        [ WEIGHT_W-1:0] flat_weight_r;
+  logic signed [ WEIGHT_W-1:0] excess_weight_r;
 
   always_ff @(posedge i_clk) begin
     tones_r <= TONES_W'(64) << i_cfg.n_log;
@@ -95,15 +105,33 @@ module tce_tapdet
       cp_words_r <= WORD_W'(2) << i_cfg.n_log;
       head_end_r <= WORD_W'(4) << i_cfg.n_log;
     end
-    noise_end_r   <= tones_r - TONES_W'(i_cfg.precursor);
+    noise_end_r <= tones_r - TONES_W'(i_cfg.precursor);
     omega_count_r <= noise_end_r - TONES_W'(cp_r);
 
     // Inner region ends N/16 taps before the noise region
-    inner_end_r   <= tones_r - TONES_W'(i_cfg.precursor) - (tones_r >> 4);
+    inner_end_r <= tones_r - TONES_W'(i_cfg.precursor) - (tones_r >> 4);
     peak_weight_r <= inner_end_r - TONES_W'(cp_r) - 1'b1;
     head_weight_r <= inner_end_r + TONES_W'(cp_r);
-    cp_triple_r   <= TONES_W'(cp_r) + TONES_W'({cp_r, 1'b0});
+    cp_triple_r <= TONES_W'(cp_r) + TONES_W'({cp_r, 1'b0});
+
+    // Far region is the last N/4 taps of the inner region
+    far_start_r <= inner_end_r - (tones_r >> 2);
+    noise_weight_r <= (WEIGHT_W'(cp_r) + WEIGHT_W'(i_cfg.precursor)) << 3;
+    flat_weight_r <= (WEIGHT_W'(inner_end_r - TONES_W'(cp_r)) << 2) +
+        WEIGHT_W'(inner_end_r - TONES_W'(cp_r));
+    excess_weight_r <= WEIGHT_W'(cp_r) + WEIGHT_W'(i_cfg.precursor) -
+        WEIGHT_W'({omega_count_r, 1'b0});
   end
+
+  // Shift by log2(N/4)
+  function automatic logic [BOUND_W-1:0] quarter(input logic [QUARTER_IN_W-1:0] value);
+    case (log_tones_r)
+      4'd6: return BOUND_W'(value) << 4;
+      4'd7: return BOUND_W'(value) << 5;
+      4'd8: return BOUND_W'(value) << 6;
+      default: return BOUND_W'(value) << 7;
+    endcase
+  endfunction
 
   // Input register, tag and exponent come with the first word
   logic                     in_valid_r;
@@ -176,19 +204,23 @@ module tce_tapdet
   // Squares and tap regions
   logic   [LANES-1:0] omega_lane;
   logic   [LANES-1:0] inner_lane;
+  logic   [LANES-1:0] far_lane;
   logic   [LANES-1:0] scan_lane;
   power_t [LANES-1:0] square_i_1;
   power_t [LANES-1:0] square_q_1;
   logic   [LANES-1:0] omega_1;
   logic   [LANES-1:0] inner_1;
+  logic   [LANES-1:0] far_1;
   logic   [LANES-1:0] scan_1;
 
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
       omega_lane[j] = {in_word_r, 3'(j)} >= cp_r && TONES_W'({in_word_r, 3'(j)}) < noise_end_r;
       inner_lane[j] = {in_word_r, 3'(j)} >= cp_r && TONES_W'({in_word_r, 3'(j)}) < inner_end_r;
+      far_lane[j] = TONES_W'({in_word_r, 3'(j)}) >= far_start_r &&
+          TONES_W'({in_word_r, 3'(j)}) < inner_end_r;
       // E3(i) needs i >= 3, and lane j of word w carries i = 8w + j + 1
-      scan_lane[j]  = in_word_r < cp_words_r && (in_word_r != '0 || j >= 2);
+      scan_lane[j] = in_word_r < cp_words_r && (in_word_r != '0 || j >= 2);
     end
   end
 
@@ -199,6 +231,7 @@ module tce_tapdet
     end
     omega_1 <= omega_lane;
     inner_1 <= inner_lane;
+    far_1   <= far_lane;
     scan_1  <= scan_lane;
   end
 
@@ -206,6 +239,7 @@ module tce_tapdet
   power_t [LANES-1:0] power_2;
   logic   [LANES-1:0] omega_2;
   logic   [LANES-1:0] inner_2;
+  logic   [LANES-1:0] far_2;
   logic   [LANES-1:0] scan_2;
 
   always_ff @(posedge i_clk) begin
@@ -214,6 +248,7 @@ module tce_tapdet
     end
     omega_2 <= omega_1;
     inner_2 <= inner_1;
+    far_2   <= far_1;
     scan_2  <= scan_1;
   end
 
@@ -222,10 +257,12 @@ module tce_tapdet
   power_t [  LANES+1:0]             power_ext;
   power_t [  LANES-1:0]             power_omega;
   power_t [  LANES-1:0]             power_inner;
+  power_t [  LANES-1:0]             power_far;
   power_t [LANES/2-1:0]             max_3;
   power_t [LANES/2-1:0]             xmax_3;
   logic   [LANES/2-1:0][PAIR_W-1:0] noise_3;
   logic   [LANES/2-1:0][PAIR_W-1:0] inner_3;
+  logic   [LANES/2-1:0][PAIR_W-1:0] far_3;
   logic   [LANES/2-1:0][PAIR_W-1:0] total_3;
   logic   [  LANES-1:0][PAIR_W-1:0] run2_3;
   power_t [  LANES-1:0]             power_3;
@@ -240,6 +277,7 @@ module tce_tapdet
     for (int j = 0; j < LANES; j++) begin
       power_omega[j] = omega_2[j] ? power_2[j] : '0;
       power_inner[j] = inner_2[j] ? power_2[j] : '0;
+      power_far[j]   = far_2[j] ? power_2[j] : '0;
     end
   end
 
@@ -249,6 +287,7 @@ module tce_tapdet
       noise_3[k] <= PAIR_W'(power_omega[2*k]) + PAIR_W'(power_omega[2*k+1]);
       xmax_3[k]  <= power_inner[2*k] > power_inner[2*k+1] ? power_inner[2*k] : power_inner[2*k+1];
       inner_3[k] <= PAIR_W'(power_inner[2*k]) + PAIR_W'(power_inner[2*k+1]);
+      far_3[k]   <= PAIR_W'(power_far[2*k]) + PAIR_W'(power_far[2*k+1]);
       total_3[k] <= PAIR_W'(power_2[2*k]) + PAIR_W'(power_2[2*k+1]);
     end
     for (int j = 0; j < LANES; j++) begin
@@ -263,6 +302,7 @@ module tce_tapdet
   power_t [      1:0]             xmax_4;
   logic   [      1:0][QUAD_W-1:0] noise_4;
   logic   [      1:0][QUAD_W-1:0] inner_4;
+  logic   [      1:0][QUAD_W-1:0] far_4;
   logic   [      1:0][QUAD_W-1:0] total_4;
   logic   [LANES-1:0][  E3_W-1:0] energy3_4;
   logic   [LANES-1:0]             scan_4;
@@ -273,6 +313,7 @@ module tce_tapdet
       noise_4[k] <= QUAD_W'(noise_3[2*k]) + QUAD_W'(noise_3[2*k+1]);
       xmax_4[k]  <= xmax_3[2*k] > xmax_3[2*k+1] ? xmax_3[2*k] : xmax_3[2*k+1];
       inner_4[k] <= QUAD_W'(inner_3[2*k]) + QUAD_W'(inner_3[2*k+1]);
+      far_4[k]   <= QUAD_W'(far_3[2*k]) + QUAD_W'(far_3[2*k+1]);
       total_4[k] <= QUAD_W'(total_3[2*k]) + QUAD_W'(total_3[2*k+1]);
     end
     for (int j = 0; j < LANES; j++) begin
@@ -318,6 +359,61 @@ module tce_tapdet
     scan_5 <= scan_4;
   end
 
+  // Far products of each word. The bounds below trail the other
+  // accumulators by one cycle, which the scan words after the noise region
+  // leave room for, so they are final when the last word reaches stage 5.
+  logic        [       1:0][FAR_PRODUCT_W-1:0] far_noise_5;
+  logic        [       1:0][FAR_PRODUCT_W-1:0] far_flat_5;
+  logic signed [       1:0][FAR_PRODUCT_W-1:0] far_excess_5;
+  logic        [  QUAD_W:0]                    noise_word_5;
+  logic        [QUAD_W+1:0]                    noise_triple_5;
+  logic        [  QUAD_W:0]                    inner_word_5;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      far_noise_5[k]  <= FAR_PRODUCT_W'(far_4[k] * noise_weight_r);
+      far_flat_5[k]   <= FAR_PRODUCT_W'(far_4[k] * flat_weight_r);
+      far_excess_5[k] <= $signed({1'b0, far_4[k]}) * excess_weight_r;
+    end
+    noise_word_5 <= (QUAD_W + 1)'(noise_4[0]) + (QUAD_W + 1)'(noise_4[1]);
+    noise_triple_5 <= (QUAD_W + 2)'(noise_4[0]) + (QUAD_W + 2)'(noise_4[1]) +
+        (QUAD_W + 2)'({noise_4[0], 1'b0}) + (QUAD_W + 2)'({noise_4[1], 1'b0});
+    inner_word_5 <= (QUAD_W + 1)'(inner_4[0]) + (QUAD_W + 1)'(inner_4[1]);
+  end
+
+  // Noise bound N/4 Snoise + 8 (CP + P) Sfar, flat bound
+  // 5 |Omega'| Sfar - N/2 Sinner and excess bound 3 N/4 Snoise +
+  // (CP + P - 2 |Omega|) Sfar
+  logic        [BOUND_W-1:0] noise_bound_r;
+  logic signed [BOUND_W-1:0] flat_bound_r;
+  logic signed [BOUND_W-1:0] excess_bound_r;
+  logic        [BOUND_W-1:0] noise_bound_word;
+  logic signed [BOUND_W-1:0] flat_bound_word;
+  logic signed [BOUND_W-1:0] excess_bound_word;
+
+  always_comb begin
+    noise_bound_word = BOUND_W'(far_noise_5[0]) + BOUND_W'(far_noise_5[1]) +
+        quarter(QUARTER_IN_W'(noise_word_5));
+    flat_bound_word = BOUND_W'(far_flat_5[0]) + BOUND_W'(far_flat_5[1]) -
+        $signed(quarter(QUARTER_IN_W'({inner_word_5, 1'b0})));
+    excess_bound_word = BOUND_W'($signed(far_excess_5[0])) + BOUND_W'($signed(far_excess_5[1])) +
+        $signed(quarter(QUARTER_IN_W'(noise_triple_5)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[5]) begin
+      if (first_r[5]) begin
+        noise_bound_r  <= noise_bound_word;
+        flat_bound_r   <= flat_bound_word;
+        excess_bound_r <= excess_bound_word;
+      end else begin
+        noise_bound_r  <= noise_bound_r + noise_bound_word;
+        flat_bound_r   <= flat_bound_r + flat_bound_word;
+        excess_bound_r <= excess_bound_r + excess_bound_word;
+      end
+    end
+  end
+
   // Threshold and block figures. A scan word always trails the last noise
   // word by at least one word, so thresh_r holds the final 3 Emax by the
   // time the first scan word reaches the compare.
@@ -328,6 +424,8 @@ module tce_tapdet
   logic [  PRODUCT_W-1:0] peak_product_6;
   logic [  PRODUCT_W-1:0] peak_limit_6;
   logic                   tail_excess_6;
+  logic                   noise_inside_6;
+  logic                   noise_flat_6;
   logic                   excess_6;
   logic [NOISE_SUM_W-1:0] snoise_6;
   logic [NOISE_SUM_W-1:0] sin_6;
@@ -336,7 +434,7 @@ module tce_tapdet
     thresh_r <= E3_W'(emax_r) + E3_W'({emax_r, 1'b0});
   end
 
-  // Sinner - Xmax and 2 Snoise - Sinner trail the accumulators by one cycle.
+  // Sinner - Xmax and 3 Snoise - Sinner trail the accumulators by one cycle.
   // The last word of a block holds taps below CP only and adds nothing to
   // Snoise, Sinner or Xmax, so both are final when the products take them.
   logic [INNER_SUM_W-1:0] rest_r;
@@ -344,7 +442,7 @@ module tce_tapdet
 
   always_ff @(posedge i_clk) begin
     rest_r <= sinner_r - INNER_SUM_W'(xmax_r);
-    tail_bound_r <= {snoise_r, 1'b0} - TAIL_W'(sinner_r);
+    tail_bound_r <= TAIL_W'({snoise_r, 1'b0}) + TAIL_W'(snoise_r) - TAIL_W'(sinner_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -358,9 +456,13 @@ module tce_tapdet
       peak_product_6 <= xmax_r * peak_weight_r;
       peak_limit_6 <= rest_r * i_cfg.long_ratio;
 
-      // Snoise - Sinner > Sin, written as 2 Snoise - Sinner > Stotal
-      tail_excess_6 <= tail_bound_r > {1'b0, stotal_r};
-      excess_6 <= {snoise_r, 1'b0} > {1'b0, stotal_r};
+      // Snoise - Sinner > 2 Sin, written as 3 Snoise - Sinner > 2 Stotal
+      tail_excess_6 <= tail_bound_r > TAIL_W'({stotal_r, 1'b0});
+
+      // Tests against the far region, each against N/4 Stotal
+      noise_inside_6 <= noise_bound_r >= quarter(QUARTER_IN_W'(stotal_r));
+      noise_flat_6 <= !flat_bound_r[BOUND_W-1];
+      excess_6 <= excess_bound_r > $signed(quarter(QUARTER_IN_W'(stotal_r)));
       snoise_6 <= snoise_r;
       sin_6    <= stotal_r - snoise_r;
     end
@@ -395,19 +497,28 @@ module tce_tapdet
 
   // Decision rules in order
   decision_t decision;
-  logic      beyond_prefix;
+  logic      echo;
+  logic      head;
 
-  // The tail test comes first, so it masks both tests beyond the prefix
-  assign beyond_prefix = i_cfg.long_ratio != '0 && !tail_excess_6 &&
-      (head_product_6 > head_limit_6 || peak_product_6 > peak_limit_6);
+  assign echo = i_cfg.long_ratio != '0 && peak_product_6 > peak_limit_6;
+  assign head = i_cfg.long_ratio != '0 && head_product_6 > head_limit_6;
 
   always_comb begin
     decision.link  = info_r[6].link;
     decision.flags = '0;
-    if (beyond_prefix) begin
+    if (tail_excess_6) begin
+      decision.taps = TAP_W'(cp_r);
+      decision.flags.excess = 1'b1;
+    end else if (echo) begin
       decision.taps = TAP_W'(cp_r);
       decision.flags.long_channel = 1'b1;
-    end else if (tail_excess_6) begin
+    end else if (noise_inside_6 && noise_flat_6) begin
+      decision.taps = i_cfg.lmin;
+      decision.flags.noise_only = 1'b1;
+    end else if (head) begin
+      decision.taps = TAP_W'(cp_r);
+      decision.flags.long_channel = 1'b1;
+    end else if (excess_6) begin
       decision.taps = TAP_W'(cp_r);
       decision.flags.excess = 1'b1;
     end else if (!hit_found_nxt) begin
@@ -416,9 +527,6 @@ module tce_tapdet
     end else if (hit_nxt == cp_r) begin
       decision.taps = TAP_W'(cp_r);
       decision.flags.long_channel = 1'b1;
-    end else if (excess_6) begin
-      decision.taps = TAP_W'(cp_r);
-      decision.flags.excess = 1'b1;
     end else if (hit_nxt < TAP_IDX_W'(i_cfg.lmin)) begin
       decision.taps = i_cfg.lmin;
     end else begin
@@ -500,7 +608,32 @@ module tce_tapdet
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[5] && last_r[5] |-> INNER_SUM_W'(xmax_r) <= sinner_r &&
       rest_r == sinner_r - INNER_SUM_W'(xmax_r) &&
-      tail_bound_r == {snoise_r, 1'b0} - TAIL_W'(sinner_r));
+      tail_bound_r == TAIL_W'({snoise_r, 1'b0}) + TAIL_W'(snoise_r) - TAIL_W'(sinner_r));
+
+  // Bounds against a plain sum of the far region
+  logic        [NOISE_SUM_W-1:0] sfar_r;
+  logic        [    BOUND_W-1:0] noise_bound_check;
+  logic signed [    BOUND_W-1:0] flat_bound_check;
+  logic signed [    BOUND_W-1:0] excess_bound_check;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4]) begin
+      sfar_r <= (first_r[4] ? '0 : sfar_r) + NOISE_SUM_W'(far_4[0]) + NOISE_SUM_W'(far_4[1]);
+    end
+  end
+
+  always_comb begin
+    noise_bound_check = quarter(QUARTER_IN_W'(snoise_r)) + BOUND_W'(sfar_r) * noise_weight_r;
+    flat_bound_check = $signed(BOUND_W'(sfar_r) * flat_weight_r) -
+        $signed(quarter(QUARTER_IN_W'({sinner_r, 1'b0})));
+    excess_bound_check = $signed(BOUND_W'(sfar_r)) * excess_weight_r +
+        $signed(quarter(QUARTER_IN_W'(snoise_r) * 3));
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[5] && last_r[5] |-> NOISE_SUM_W'(sinner_r) >= sfar_r &&
+      noise_bound_r == noise_bound_check && flat_bound_r == flat_bound_check &&
+      excess_bound_r == excess_bound_check);
 
   // Contracts of the sequencer proof. Each inverse block gets one decision,
   // exactly DECISION_LATENCY cycles after its last word, and one noise result,

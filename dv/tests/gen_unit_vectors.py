@@ -311,10 +311,147 @@ def write_antenna(out, rng, cfg):
 
 
 FLAG_NAMES = {0: "none", 1: "NOISE_ONLY", 2: "LONG", 4: "EXCESS"}
+RULE_FLAGS = {1: fixed.FLAG_EXCESS, 2: fixed.FLAG_LONG, 3: fixed.FLAG_NOISE_ONLY,
+              4: fixed.FLAG_LONG, 5: fixed.FLAG_EXCESS, 6: fixed.FLAG_NOISE_ONLY,
+              7: fixed.FLAG_LONG, 8: 0}
+SIDE_BITS = 52
+SIDE_NAMES = {
+    "tail": ("Snoise - Sinner", "2 Sin"),
+    "echo": ("Xmax (|Omega'| - 1)", "LONG_RATIO (Sinner - Xmax)"),
+    "noise_a": ("Sin N/4", "8 (CP + P) Sfar"),
+    "noise_b": ("2 Sinner N/4", "5 |Omega'| Sfar"),
+    "head": ("Shead (|Omega'| + 2 CP)", "3 CP Sinner"),
+    "excess": ("2 (Snoise N/4 - |Omega| Sfar)", "Sin N/4 - (CP + P) Sfar"),
+}
+
+
+def fail(text):
+    print("ERROR " + text, file=sys.stderr)
+    sys.exit(1)
+
+
+class Layout:
+    """Tap regions of one configuration."""
+
+    def __init__(self, cfg):
+        size, cp, precursor = cfg["size"], cfg["cp"], cfg["precursor"]
+        self.size, self.cp = size, cp
+        self.quarter = size // 4
+        self.inside_count = cp + precursor
+        self.omega = size - precursor - cp
+        self.inner = size - precursor - size // 16 - cp
+        self.head_end = 2 * cp
+        self.omega_end = size - precursor
+        self.inner_end = self.omega_end - size // 16
+        self.far_start = self.inner_end - size // 4
+
+        # disjoint parts that cover the block, and the head taps outside the far region
+        self.inside = list(range(cp)) + list(range(self.omega_end, size))
+        self.tail = list(range(self.inner_end, self.omega_end))
+        self.far = list(range(self.far_start, self.inner_end))
+        self.rest = list(range(cp, self.far_start))
+        self.head_only = list(range(cp, min(self.head_end, self.far_start)))
+        self.middle = list(range(self.head_end, self.far_start))
+
+    @property
+    def far_weight(self):
+        """Weight of Sfar in the excess margin with Snoise split into its parts:
+        2 |Omega| - N/2 - (CP + P)."""
+        return 2 * self.omega - 2 * self.quarter - self.inside_count
+
+
+def decision(cfg, power):
+    """Statistics, comparison sides and rule of one block, from the tap powers."""
+    lay = Layout(cfg)
+    cp, ratio = cfg["cp"], cfg["long_ratio"]
+    power = [int(p) for p in power]
+    noise = power[cp:lay.omega_end]
+    stats = dict(emax=max(noise), snoise=sum(noise), head=sum(power[cp:lay.head_end]),
+                 inner=sum(power[cp:lay.inner_end]), inner_max=max(power[cp:lay.inner_end]),
+                 far=sum(power[lay.far_start:lay.inner_end]))
+    stats["sin"] = sum(power) - stats["snoise"]
+    hits = [i for i in range(3, cp + 1) if sum(power[i - 3:i]) > 3 * stats["emax"]]
+    stats["hit"] = hits[-1] if hits else None
+
+    snoise, sin, sinner, sfar = stats["snoise"], stats["sin"], stats["inner"], stats["far"]
+    xmax, hit = stats["inner_max"], stats["hit"]
+    quarter, inside, inner, omega = lay.quarter, lay.inside_count, lay.inner, lay.omega
+    sides = {
+        "tail": (snoise - sinner, 2 * sin),
+        "echo": (xmax * (inner - 1), ratio * (sinner - xmax)),
+        "noise_a": (sin * quarter, 8 * inside * sfar),
+        "noise_b": (2 * sinner * quarter, 5 * inner * sfar),
+        "head": (stats["head"] * (inner + 2 * cp), 3 * cp * sinner),
+        "excess": (2 * (snoise * quarter - omega * sfar), sin * quarter - inside * sfar),
+    }
+    terms = {"Snoise N/4": snoise * quarter, "|Omega| Sfar": omega * sfar,
+             "(CP + P) Sfar": inside * sfar}
+    margin = {name: left - right for name, (left, right) in sides.items()}
+
+    # the two conditions of the noise test hold at a margin of zero or less
+    if margin["tail"] > 0:
+        rule = 1
+    elif ratio and margin["echo"] > 0:
+        rule = 2
+    elif margin["noise_a"] <= 0 and margin["noise_b"] <= 0:
+        rule = 3
+    elif ratio and margin["head"] > 0:
+        rule = 4
+    elif margin["excess"] > 0:
+        rule = 5
+    elif hit is None:
+        rule = 6
+    elif hit == cp:
+        rule = 7
+    else:
+        rule = 8
+    taps = cfg["lmin"] if rule in (3, 6) else max(hit, cfg["lmin"]) if rule == 8 else cp
+    return dict(stats=stats, sides=sides, terms=terms, margin=margin, rule=rule, taps=taps,
+                flags=RULE_FLAGS[rule])
+
+
+def signed_bits(value):
+    return (value if value >= 0 else -value - 1).bit_length() + 1
+
+
+def side_values(ours):
+    for name, (left, right) in ours["sides"].items():
+        yield SIDE_NAMES[name][0], left
+        yield SIDE_NAMES[name][1], right
+    yield from ours["terms"].items()
+
+
+def widest_possible():
+    """Widest value of every side with each part of the block at zero or at a power of 2^31.
+
+    Every side is linear in the part sums, with counts that only grow or only
+    shrink with P, so the corners at P = 0 and P = CP hold the widest values.
+    """
+    widest = {}
+    for n_log in range(4):
+        for cp_eighth in (0, 1):
+            size = 64 << n_log
+            cp = size // 8 if cp_eighth else size // 4
+            for precursor in (0, cp):
+                cfg = dict(size=size, cp=cp, precursor=precursor, long_ratio=0xFF, lmin=1)
+                lay = Layout(cfg)
+                head_far = [t for t in lay.far if t < lay.head_end]
+                parts = [lay.inside, lay.tail, lay.head_only, lay.middle, head_far,
+                         [t for t in lay.far if t not in head_far]]
+                parts = [part for part in parts if part]
+                for mask in range(1 << len(parts)):
+                    power = [0] * size
+                    for index, part in enumerate(parts):
+                        if mask >> index & 1:
+                            for tap in part:
+                                power[tap] = 1 << 31
+                    for name, value in side_values(decision(cfg, power)):
+                        widest[name] = max(widest.get(name, 0), signed_bits(value))
+    return widest
 
 
 class DecisionTally:
-    """Counts decisions by flag and by the rule that made them.
+    """Counts decisions by flag, by rule and by group of blocks.
 
     The rule is worked out here from the tap powers, and the model's statistics
     and decision must agree with it.
@@ -324,80 +461,71 @@ class DecisionTally:
         self.flags = {}
         self.rules = {}
         self.boundary = {}
+        self.sections = {}
+        self.section = "directed kinds"
+        self.widest = {}
 
     def add(self, cfg, h_i, h_q, result, label):
-        size, cp, precursor, ratio = cfg["size"], cfg["cp"], cfg["precursor"], cfg["long_ratio"]
         power = [int(i) * int(i) + int(q) * int(q) for i, q in zip(h_i, h_q)]
-        inner_end = size - precursor - size // 16
-        inner = inner_end - cp
-        head = sum(power[cp:2 * cp])
-        inner_sum = sum(power[cp:inner_end])
-        inner_max = max(power[cp:inner_end])
-        noise = power[cp:size - precursor]
-        emax, snoise = max(noise), sum(noise)
-        sin = sum(power) - snoise
-        hits = [i for i in range(3, cp + 1) if sum(power[i - 3:i]) > 3 * emax]
-        hit = hits[-1] if hits else None
-
-        ours = dict(head=head, inner=inner_sum, inner_max=inner_max, emax=emax, snoise=snoise,
-                    sin=sin, hit=hit)
-        theirs = {key: result[key] for key in ours}
-        if ours != theirs:
-            fail("%s: model statistics %s, expected %s" % (label, theirs, ours))
-
-        head_margin = head * (inner + 2 * cp) - 3 * cp * inner_sum
-        echo_margin = inner_max * (inner - 1) - ratio * (inner_sum - inner_max)
-        tail_margin = snoise - inner_sum - sin
-        if tail_margin > 0:
-            rule, taps, flags = 1, cp, fixed.FLAG_EXCESS
-        elif ratio and head_margin > 0:
-            rule, taps, flags = 2, cp, fixed.FLAG_LONG
-        elif ratio and echo_margin > 0:
-            rule, taps, flags = 3, cp, fixed.FLAG_LONG
-        elif hit is None:
-            rule, taps, flags = 4, cfg["lmin"], fixed.FLAG_NOISE_ONLY
-        elif hit == cp:
-            rule, taps, flags = 5, cp, fixed.FLAG_LONG
-        elif snoise > sin:
-            rule, taps, flags = 6, cp, fixed.FLAG_EXCESS
-        else:
-            rule, taps, flags = 7, max(hit, cfg["lmin"]), 0
-        if (taps, flags) != (result["taps"], result["flags"]):
+        ours = decision(cfg, power)
+        theirs = {key: result[key] for key in ours["stats"]}
+        if ours["stats"] != theirs:
+            fail("%s: model statistics %s, expected %s" % (label, theirs, ours["stats"]))
+        if (ours["taps"], ours["flags"]) != (result["taps"], result["flags"]):
             fail("%s: model decided L %d flags %d, rule %d gives L %d flags %d"
-                 % (label, result["taps"], result["flags"], rule, taps, flags))
+                 % (label, result["taps"], result["flags"], ours["rule"], ours["taps"],
+                    ours["flags"]))
+        for name, value in side_values(ours):
+            bits = signed_bits(value)
+            if bits > SIDE_BITS:
+                fail("%s: %s is %d, wider than %d bits signed" % (label, name, value, SIDE_BITS))
+            self.widest[name] = max(self.widest.get(name, 0), bits)
 
-        self.flags[flags] = self.flags.get(flags, 0) + 1
+        rule = ours["rule"]
+        self.flags[ours["flags"]] = self.flags.get(ours["flags"], 0) + 1
         self.rules[rule] = self.rules.get(rule, 0) + 1
-        return head_margin, echo_margin, tail_margin, rule
+        section = self.sections.setdefault(self.section, {})
+        section[rule] = section.get(rule, 0) + 1
+        return ours
 
-    def mark(self, name):
-        self.boundary[name] = self.boundary.get(name, 0) + 1
+    def mark(self, kind, rule):
+        rules = self.boundary.setdefault(kind, {})
+        rules[rule] = rules.get(rule, 0) + 1
 
     def text(self):
+        def by_rule(counts):
+            return ", ".join("%d: %d" % (k, v) for k, v in sorted(counts.items()))
+
         blocks = sum(self.flags.values())
         lines = ["tapdet: %d blocks, decisions by flag: %s" % (
             blocks, ", ".join("%s %d" % (FLAG_NAMES.get(k, str(k)), v)
                               for k, v in sorted(self.flags.items())))]
         lines.append("tapdet: decisions by rule: %s" % ", ".join(
-            "%d: %d" % (k, self.rules.get(k, 0)) for k in range(1, 8)))
-        lines.append("tapdet: boundary blocks: %s" % ", ".join(
-            "%s %d" % (k, v) for k, v in sorted(self.boundary.items())))
+            "%d: %d" % (k, self.rules.get(k, 0)) for k in range(1, 9)))
+        lines.append("tapdet: blocks by group (rule: count):")
+        for name, counts in self.sections.items():
+            lines.append("  %-28s %5d   %s" % (name, sum(counts.values()), by_rule(counts)))
+        lines.append("tapdet: boundary blocks (rule: count):")
+        for name, counts in sorted(self.boundary.items()):
+            lines.append("  %-28s %5d   %s" % (name, sum(counts.values()), by_rule(counts)))
+        possible = widest_possible()
+        lines.append("tapdet: widest side in bits signed, reached of possible (limit %d):"
+                     % SIDE_BITS)
+        for name in possible:
+            lines.append("  %-32s %2d of %2d" % (name, self.widest.get(name, 0), possible[name]))
         return "\n".join(lines)
 
 
-def fail(text):
-    print("ERROR " + text, file=sys.stderr)
-    sys.exit(1)
-
-
-# Blocks for the tests beyond the prefix
+# Blocks built tap by tap
 
 MANT_MAX = 32767
+POWER_CAP = 2 * MANT_MAX * MANT_MAX
+ADJUST_CAP = 0.9 * MANT_MAX * MANT_MAX
 
 
 def two_squares(value):
     """Mantissas (i, q) with i * i + q * q == value, or None."""
-    if value < 0 or value > 2 * MANT_MAX * MANT_MAX:
+    if value < 0 or value > POWER_CAP:
         return None
     first = np.arange(min(math.isqrt(value), MANT_MAX), -1, -1, dtype=np.int64)
     rest = value - first * first
@@ -427,6 +555,31 @@ def two_taps(value, cap):
     return None
 
 
+def split_power(value, first, rng):
+    """Mantissas of two taps whose powers add up to value, the first with a power near first."""
+    if value < 0 or value > 2 * POWER_CAP:
+        return None
+    low, high = max(0, value - POWER_CAP), min(POWER_CAP, value)
+    for _ in range(300):
+        target = min(max(first * rng.uniform(0.9, 1.1), low), high)
+        amplitude = math.sqrt(target)
+
+        # near full scale only angles close to 45 degrees keep both mantissas in range
+        edge = math.acos(min(1.0, MANT_MAX / amplitude)) if amplitude else 0.0
+        angle = rng.uniform(edge, math.pi / 2 - edge)
+        i = min(MANT_MAX, math.floor(amplitude * math.cos(angle) + 0.5))
+        q = min(MANT_MAX, math.floor(amplitude * math.sin(angle) + 0.5))
+        if low <= i * i + q * q <= high:
+            other = two_squares(value - i * i - q * q)
+            if other:
+                return (i, q), other
+    return None
+
+
+def mantissa(value):
+    return max(-MANT_MAX - 1, min(MANT_MAX, math.floor(value + 0.5)))
+
+
 class Taps:
     """Impulse-response mantissas built tap by tap."""
 
@@ -434,6 +587,13 @@ class Taps:
         self.rng = rng
         self.h_i = np.zeros(size, dtype=np.int64)
         self.h_q = np.zeros(size, dtype=np.int64)
+
+    @classmethod
+    def of(cls, rng, pair):
+        taps = cls(rng, len(pair[0]))
+        taps.h_i[:] = pair[0]
+        taps.h_q[:] = pair[1]
+        return taps
 
     def put(self, tap, pair):
         """Sets a tap to (i, q) with random signs and order, which keeps its power."""
@@ -445,12 +605,26 @@ class Taps:
 
     def polar(self, tap, amplitude):
         angle = self.rng.uniform(0, 2 * np.pi)
-        self.h_i[tap] = int(np.clip(np.floor(amplitude * np.cos(angle) + 0.5), -32768, 32767))
-        self.h_q[tap] = int(np.clip(np.floor(amplitude * np.sin(angle) + 0.5), -32768, 32767))
+        self.h_i[tap] = mantissa(amplitude * math.cos(angle))
+        self.h_q[tap] = mantissa(amplitude * math.sin(angle))
+
+    def set_power(self, tap, power):
+        """Sets a tap near a power at a random phase. Near full scale the phase is kept
+        at 45 degrees, where both mantissas stay in range."""
+        amplitude = math.sqrt(min(max(power, 0), POWER_CAP))
+        angle = self.rng.uniform(0, 2 * np.pi)
+        if amplitude * max(abs(math.cos(angle)), abs(math.sin(angle))) > MANT_MAX:
+            angle = math.pi / 4 + math.pi / 2 * int(self.rng.integers(4))
+        self.h_i[tap] = mantissa(amplitude * math.cos(angle))
+        self.h_q[tap] = mantissa(amplitude * math.sin(angle))
 
     def noise(self, taps, level, spread=0.1):
         for tap in taps:
             self.polar(tap, level * self.rng.uniform(1 - spread, 1 + spread))
+
+    def noise_power(self, taps, mean, spread=0.1):
+        for tap in taps:
+            self.set_power(tap, mean * self.rng.uniform(1 - spread, 1 + spread) ** 2)
 
     def channel(self):
         for tap, amplitude in enumerate((20000, 14000, 9000, 5000)):
@@ -458,6 +632,12 @@ class Taps:
 
     def power(self, taps):
         return sum(int(self.h_i[t]) ** 2 + int(self.h_q[t]) ** 2 for t in taps)
+
+    def take(self, other, taps):
+        """Copies the given taps from another block."""
+        taps = list(taps)
+        self.h_i[taps] = other.h_i[taps]
+        self.h_q[taps] = other.h_q[taps]
 
     def copy(self):
         other = Taps(self.rng, len(self.h_i))
@@ -469,10 +649,138 @@ class Taps:
         return self.h_i.copy(), self.h_q.copy()
 
 
+def fill(taps, places, total, weights=None, offsets=(0,), spread=0.05):
+    """Copies of a block whose powers over places add up to exactly total + offset, one per offset.
+
+    Every place takes its share of total by weight, with some spread, and the
+    two largest shares are then split exactly. Few powers near 2 * 32767^2 are
+    sums of two squares of mantissas in range, so the two split taps take at
+    most ADJUST_CAP each and the others carry the rest, up to full scale.
+    """
+    rng = taps.rng
+    places = list(places)
+    base = np.ones(len(places)) if weights is None else np.asarray(weights, dtype=float)
+    base = base * rng.uniform(1 - spread, 1 + spread, len(places)) ** 2
+    order = np.argsort(-base, kind="stable")
+    adjust = [places[j] for j in order[:2]]
+    others = [places[j] for j in order[2:]]
+    shares = base / base.sum()
+    lead = shares[order[0]] / (shares[order[0]] + shares[order[1]])
+    split = min(total * (shares[order[0]] + shares[order[1]]), 2 * ADJUST_CAP)
+    scale = (total - split) / max(total * (1 - shares[order[0]] - shares[order[1]]), 1)
+    for _ in range(100):
+        block = taps.copy()
+        for j in order[2:]:
+            block.set_power(places[j], total * shares[j] * scale)
+        left = total - block.power(others)
+        found = [split_power(left + offset, (left + offset) * lead, rng) for offset in offsets]
+        if all(found):
+            break
+        if left < 0:
+            scale *= 0.98
+        elif left > 2 * POWER_CAP:
+            scale *= 1.02
+    else:
+        fail("no taps for a power of %d over %d places" % (total, len(places)))
+    blocks = []
+    for first, second in found:
+        copy = block.copy()
+        copy.put(adjust[0], first)
+        copy.put(adjust[1], second)
+        blocks.append(copy)
+    return blocks
+
+
+def inside_weights(lay, shape):
+    """Shares of Sin over the taps inside: a short channel from tap 0, three taps just
+    below CP, or flat."""
+    weights = np.full(lay.inside_count, 0.001)
+    if shape == "channel":
+        weights[:4] = (1.0, 0.6, 0.35, 0.2)
+    elif shape == "cp":
+        weights[lay.cp - 3:lay.cp] = (0.5, 0.7, 1.0)
+    else:
+        weights[:] = 1.0
+    return weights
+
+
+def one_strong(rng, places, share=300.0):
+    """Weights with one random place far above the rest."""
+    weights = np.ones(len(places))
+    weights[int(rng.integers(len(places)))] = share
+    return weights
+
+
 def regions(cfg):
     size, cp, precursor = cfg["size"], cfg["cp"], cfg["precursor"]
     return 2 * cp, size - precursor - size // 16, size - precursor
 
+
+def precursors(rng, cp):
+    """P = 0, an odd P, a P that is no multiple of 8, and P = CP."""
+    odd = 2 * int(rng.integers(min(cp, 8) // 2)) + 1
+    other = odd
+    while other == odd or other % 8 == 0:
+        other = int(rng.integers(cp // 2, cp))
+    return [0, odd, other, cp]
+
+
+def outcome(ours):
+    return ours["taps"], ours["flags"]
+
+
+class Sender:
+    """Writes directed blocks, with a check that each sits where it was built to."""
+
+    def __init__(self, out, rng, tally, blocks):
+        self.out, self.rng, self.tally, self.blocks = out, rng, tally, blocks
+
+    def config(self, n_log, cp_eighth, precursor, long_ratio):
+        cfg = tapdet_config(self.rng, n_log, cp_eighth)
+        cfg["precursor"], cfg["long_ratio"] = precursor, long_ratio
+        write_config(self.out, cfg)
+        return cfg
+
+    def send(self, cfg, kind, pair, margins=None, rules=None):
+        """Sends a block whose margins (left less right side) and rule must be as given."""
+        power = pair[0].astype(np.int64) ** 2 + pair[1].astype(np.int64) ** 2
+        ours = decision(cfg, power)
+        for test, value in (margins or {}).items():
+            if ours["margin"][test] != value:
+                fail("%s block at N %d CP %d P %d: %s margin %d, built for %d"
+                     % (kind, cfg["size"], cfg["cp"], cfg["precursor"], test,
+                        ours["margin"][test], value))
+        if rules is not None and ours["rule"] not in rules:
+            fail("%s block at N %d CP %d P %d LONG_RATIO %d: rule %d, built for %s, margins %s, "
+                 "hit %s" % (kind, cfg["size"], cfg["cp"], cfg["precursor"], cfg["long_ratio"],
+                             ours["rule"], sorted(rules), ours["margin"], ours["stats"]["hit"]))
+        self.tally.mark(kind, ours["rule"])
+        write_taps(self.out, self.rng, cfg, pair[0], pair[1], kind, int(self.rng.integers(0, 4)),
+                   self.blocks % LINKS, tally=self.tally)
+        self.blocks += 1
+        return ours
+
+    def steps(self, cfg, kind, blocks, test, step, rules):
+        """Sends blocks one step under the tie of a test, at it and one step over.
+
+        blocks and rules are keyed by under, at and over. The block at the tie and
+        the one over must differ in L or flags.
+        """
+        margins = {"under": -step, "at": 0, "over": step}
+        seen = {}
+        for edge, pair in blocks.items():
+            ours = self.send(cfg, "%s_%s" % (kind, edge), pair, {test: margins[edge]}, rules[edge])
+            seen[edge] = outcome(ours)
+        if "over" in seen and seen["at"] == seen["over"]:
+            fail("%s at N %d CP %d P %d: the tie and one step over both give L %d flags %d"
+                 % (kind, cfg["size"], cfg["cp"], cfg["precursor"], *seen["at"]))
+
+
+def edges(blocks, names=("under", "at", "over")):
+    return {name: block.pair() for name, block in zip(names, blocks)}
+
+
+# Head and echo tests
 
 def background(rng, cfg, level, with_channel):
     """Low noise on every tap and, when asked, a short channel in the prefix."""
@@ -651,243 +959,426 @@ def trip_blocks(rng, cfg):
     return blocks
 
 
-def beyond_prefix_vectors(out, rng, tally, link_start):
-    """Directed blocks for the head and echo tests at every size, prefix and precursor."""
-    blocks = link_start
+AFTER_HEAD = {5, 6, 7, 8}
 
-    def send(cfg, name, pair):
-        nonlocal blocks
-        write_taps(out, rng, cfg, pair[0], pair[1], name, int(rng.integers(0, 4)),
-                   blocks % LINKS, tally=tally)
-        blocks += 1
 
+def beyond_prefix_vectors(sender):
+    """Head and echo tests at their ties at every size, prefix and precursor."""
+    rng = sender.rng
     for n_log in range(4):
         for cp_eighth in (0, 1):
             size = 64 << n_log
             cp = size // 8 if cp_eighth else size // 4
             for precursor in (0, int(rng.integers(1, 5)), cp // 2, cp):
-                def config(long_ratio):
-                    cfg = tapdet_config(rng, n_log, cp_eighth)
-                    cfg["precursor"], cfg["long_ratio"] = precursor, long_ratio
-                    write_config(out, cfg)
-                    return cfg
+                inner = size - precursor - size // 16 - cp
 
-                # head test at its boundary and one above, at the reset LONG_RATIO
-                cfg = config(0x18)
-                for shape, with_channel in (("flat", False), ("decay", True)):
-                    for edge, pair in zip(("at", "above"),
-                                          head_pair(rng, cfg, shape, with_channel)):
-                        check_margins(tally, cfg, pair, "head_" + edge)
-                        send(cfg, "head_%s_%s" % (edge, shape), pair)
+                # head test, with a channel inside so that the noise test fails
+                cfg = sender.config(n_log, cp_eighth, precursor, 0x18)
+                for shape in ("flat", "decay"):
+                    at, over = head_pair(rng, cfg, shape, True)
+                    sender.steps(cfg, "head_" + shape, {"at": at, "over": over}, "head", inner - cp,
+                                 {"at": AFTER_HEAD, "over": {4}})
 
-                # echo test at its boundary and one above
+                # echo test. Without a channel inside, the tie passes the noise test unless a
+                # strong echo fails it.
                 for long_ratio in (1, 0x18, 0xFF):
-                    cfg = config(long_ratio)
+                    cfg = sender.config(n_log, cp_eighth, precursor, long_ratio)
                     for with_channel in (False, True):
-                        pairs = echo_pair(rng, cfg, with_channel)
-                        for edge, pair in zip(("at", "above"), pairs):
-                            check_margins(tally, cfg, pair, "echo_" + edge)
-                            send(cfg, "echo_%s%s" % (edge, "_ch" if with_channel else ""), pair)
+                        at, over = echo_pair(rng, cfg, with_channel)
+                        kind = "echo_channel" if with_channel else "echo_noise"
+                        noise_alone = not with_channel and long_ratio < 0xFF
+                        sender.steps(cfg, kind, {"at": at, "over": over}, "echo", long_ratio,
+                                     {"at": {3} if noise_alone else {3} | AFTER_HEAD,
+                                      "over": {2}})
 
                 # energy placed at the end of Omega, past the prefix and as one echo
-                cfg = config(int(rng.choice([0x18, int(rng.integers(1, 256))])))
+                cfg = sender.config(n_log, cp_eighth, precursor,
+                                    int(rng.choice([0x18, int(rng.integers(1, 256))])))
                 for name, pair in placed_blocks(rng, cfg):
-                    send(cfg, name, pair)
+                    sender.send(cfg, name, pair)
 
                 # the same with both tests off
-                cfg = config(0)
+                cfg = sender.config(n_log, cp_eighth, precursor, 0)
                 for name, pair in trip_blocks(rng, cfg):
-                    result = fixed.tapdet(pair[0], pair[1], 0, n_log, cp_eighth, precursor,
-                                          cfg["lmin"], 0x18, size)
-                    if result["flags"] != fixed.FLAG_LONG:
+                    power = pair[0].astype(np.int64) ** 2 + pair[1].astype(np.int64) ** 2
+                    margin = decision(dict(cfg, long_ratio=0x18), power)["margin"]
+                    if margin["head"] <= 0 and margin["echo"] <= 0:
                         fail("%s does not trip the head or echo test at the reset LONG_RATIO"
                              % name)
-                    send(cfg, name, pair)
-    return blocks
+                    sender.send(cfg, name, pair)
 
 
-def check_margins(tally, cfg, pair, kind, hit=None):
-    """Checks that a boundary block sits where it was built to."""
-    size, cp, precursor, ratio = cfg["size"], cfg["cp"], cfg["precursor"], cfg["long_ratio"]
-    result = fixed.tapdet(pair[0], pair[1], 0, cfg["n_log"], cfg["cp_eighth"], precursor,
-                          cfg["lmin"], ratio, size)
-    inner = size - precursor - size // 16 - cp
-    head_margin = result["head"] * (inner + 2 * cp) - 3 * cp * result["inner"]
-    inner_max = result["inner_max"]
-    echo_margin = inner_max * (inner - 1) - ratio * (result["inner"] - inner_max)
-    tail_margin = result["snoise"] - result["inner"] - result["sin"]
+# Tail test
 
-    # the tail test comes first, so the head and echo blocks must keep it quiet
-    wanted = {
-        "head_at": head_margin == 0 and echo_margin <= 0 and tail_margin <= 0,
-        "head_above": head_margin == inner - cp and echo_margin <= 0 and tail_margin <= 0,
-        "echo_at": head_margin < 0 and echo_margin == 0 and tail_margin <= 0,
-        "echo_above": head_margin < 0 and echo_margin == ratio and tail_margin <= 0,
-        "tail_at": tail_margin == 0,
-        "tail_above": tail_margin == 1,
-        "tail_at_echo": tail_margin == 0 and head_margin <= 0 and echo_margin > 0,
-        "tail_above_echo": tail_margin == 1 and head_margin <= 0 and echo_margin > 0,
-        "tail_at_head": tail_margin == 0 and head_margin > 0,
-        "tail_above_head": tail_margin == 1 and head_margin > 0,
-    }[kind]
-    found = "none" if result["hit"] is None else "cp" if result["hit"] == cp else "inside"
-    if hit is not None and found != hit:
-        wanted = False
-    if not wanted:
-        fail("%s block at N %d CP %d P %d LONG_RATIO %d: head margin %d, echo margin %d, "
-             "tail margin %d, hit %s"
-             % (kind, size, cp, precursor, ratio, head_margin, echo_margin, tail_margin,
-                result["hit"]))
-    tally.mark(kind)
+def tail_blocks(rng, cfg, variant, stamp=None):
+    """Blocks with the tail one under 2 Sin, at it and one over.
 
-
-def tail_pair(rng, cfg, spread, hit):
-    """Blocks whose last N/16 taps of Omega sum to exactly Sin, and to one more.
-
-    The hit is "none", "inside" (a short channel from tap 0) or "cp" (three
-    strong taps just below CP). With a hit the rest of Omega stays at zero, so
-    a tie also fails Snoise > Sin and ends with L at CP or at the hit. A hit
-    needs the tail spread out, because no E3 can exceed 3 Emax when one tail
-    tap alone carries Sin.
+    Omega' keeps the noise test true, so the tie ends in rule 3 unless a stamp
+    trips the echo or head test. At a tie of the tail test the excess test
+    holds whenever rules 2 to 4 fail, so no other rule can end it.
     """
-    cp, size = cfg["cp"], cfg["size"]
-    _, inner_end, omega_end = regions(cfg)
-    inside = list(range(cp)) + list(range(omega_end, size))
-    tail = list(range(inner_end, omega_end))
-    taps = Taps(rng, size)
-    if hit == "inside":
-        taps.noise(inside, 30)
-        taps.channel()
-    elif hit == "cp":
-        taps.noise(inside, 30)
-        for tap, amplitude in zip(range(cp - 3, cp), (9000, 14000, 20000)):
-            taps.polar(tap, amplitude)
+    lay = Layout(cfg)
+    taps = Taps(rng, cfg["size"])
+    count = len(lay.tail)
+    if variant == "full":
+        sin = int((count - 1.1) * POWER_CAP / 2)
+        shape = "flat"
     else:
-        level = math.sqrt(rng.uniform(2e8, 1.2e9) / len(inside))
-        taps.noise(inside, level, spread=0.05)
-        taps.noise(range(cp, inner_end), level / 4)
-
-    if not spread:
-        # One tail tap takes Sin less the rest of the tail. An inside tap is stepped
-        # on I and Q until that power and one more are both sums of two squares.
-        # Stepping I alone would leave some residues mod 4 that no pair reaches.
-        position = int(rng.choice(tail))
-        quiet = [t for t in tail if t != position]
-        taps.noise(quiet, 30)
-        nudge = int(rng.choice(inside[:cp]))
-        base_i, base_q = int(taps.h_i[nudge]), int(taps.h_q[nudge])
-        for step in range(2000):
-            taps.h_i[nudge] = base_i + step // 2
-            taps.h_q[nudge] = base_q + step % 2
-            target = taps.power(inside) - taps.power(quiet)
-            at = two_squares(target)
-            above = two_squares(target + 1)
-            if at and above:
-                break
-        else:
-            fail("tail test construction: no single tail tap near a power of %d" % target)
-        blocks = []
-        for found in (at, above):
-            block = taps.copy()
-            block.put(position, found)
-            blocks.append(block.pair())
-        return blocks
-
-    sin = taps.power(inside)
-    adjust = [int(t) for t in rng.choice(tail, 2, replace=False)]
-    others = [t for t in tail if t not in adjust]
-    mean = sin / len(tail)
-    scale = 1.0
-    for _ in range(200):
-        taps.noise(others, math.sqrt(mean * scale), spread=0.02)
-        left = sin - taps.power(others)
-        at = two_taps(left, 1.5 * mean)
-        above = two_taps(left + 1, 1.5 * mean)
-        if at and above:
-            break
-        scale *= 0.99 if left < 2 * mean else 1.01
-    else:
-        fail("tail test construction: no tail taps for a sum of %d" % sin)
-
-    blocks = []
-    for found in (at, above):
-        block = taps.copy()
-        for tap, value in zip(adjust, found):
-            block.put(tap, value)
-        blocks.append(block.pair())
-    return blocks
+        sin = int(rng.uniform(1e7, 9e8))
+        shape = str(rng.choice(["channel", "flat"]))
+    taps = fill(taps, lay.inside, sin, inside_weights(lay, shape))[0]
+    mean = sin / lay.inside_count * rng.uniform(0.15, 1.0)
+    taps.noise_power(lay.rest + lay.far, mean)
+    if stamp:
+        stamp(taps, lay, sin)
+    weights = one_strong(rng, lay.tail) if variant == "single" else None
+    return edges(fill(taps, lay.tail, 2 * sin, weights, (-1, 0, 1),
+                      spread=0.01 if variant == "full" else 0.05))
 
 
-def tail_vectors(out, rng, tally, link_start):
-    """Directed blocks for the tail test at every size, prefix and precursor."""
-    blocks = link_start
+def echo_stamp(taps, lay, sin):
+    """Omega' at a low mean and one echo 60 times above it."""
+    mean = min(sin / lay.inside_count, POWER_CAP / 80) * taps.rng.uniform(0.2, 1.0)
+    taps.noise_power(lay.rest + lay.far, mean)
+    taps.set_power(int(taps.rng.choice(lay.rest + lay.far)), 60 * mean)
+
+
+def head_stamp(taps, lay, sin):
+    """A hot head over a weak far region, which fails the noise test on its first condition."""
+    mean = sin / lay.inside_count / 40
+    taps.noise_power(lay.middle, mean)
+    taps.noise_power(lay.far, mean / 4)
+    taps.noise_power(range(lay.cp, lay.head_end), 14 * mean)
+
+
+def tail_vectors(sender):
+    """Tail test at its tie at every size, prefix and precursor, then against the echo and
+    head tests."""
+    rng = sender.rng
     for n_log in range(4):
         for cp_eighth in (0, 1):
             size = 64 << n_log
             cp = size // 8 if cp_eighth else size // 4
-            for precursor in (0, int(rng.integers(1, 5)), cp // 2, cp):
-                cfg = tapdet_config(rng, n_log, cp_eighth)
-                cfg["precursor"] = precursor
-                cfg["long_ratio"] = int(rng.choice([0, 0x18]))
-                write_config(out, cfg)
-                for spread, hit in ((False, "none"), (True, "none"), (True, "inside"),
-                                    (True, "cp")):
-                    pairs = tail_pair(rng, cfg, spread, hit)
-                    for edge, pair in zip(("at", "above"), pairs):
-                        check_margins(tally, cfg, pair, "tail_" + edge, hit)
-                        name = "tail_%s_%s%s" % (edge, "spread" if spread else "single",
-                                                 "" if hit == "none" else "_hit_" + hit)
-                        write_taps(out, rng, cfg, pair[0], pair[1], name,
-                                   int(rng.integers(0, 4)), blocks % LINKS, tally=tally)
-                        blocks += 1
-    return blocks
+            for precursor in precursors(rng, cp):
+                cfg = sender.config(n_log, cp_eighth, precursor, int(rng.choice([0, 0x18])))
+                for variant in ("single", "spread", "full"):
+                    sender.steps(cfg, "tail_" + variant, tail_blocks(rng, cfg, variant), "tail", 1,
+                                 {"under": {3}, "at": {3}, "over": {1}})
+
+                cfg = sender.config(n_log, cp_eighth, precursor, 0x18)
+                for name, stamp, rule in (("echo", echo_stamp, 2), ("head", head_stamp, 4)):
+                    blocks = tail_blocks(rng, cfg, "spread", stamp)
+                    del blocks["under"]
+                    sender.steps(cfg, "order_tail_" + name, blocks, "tail", 1,
+                                 {"at": {rule}, "over": {1}})
 
 
-def order_vectors(out, rng, tally, link_start):
-    """Tail blocks at Sin and one above, with the head or echo test tripped too.
+# Noise test
 
-    Only these blocks tell the order of the tests. The tail test must decide
-    the blocks one above as EXCESS, and the head or echo test the ties as LONG.
-    The echo sits on the last tap of Omega', next to the tail, where leakage
-    from the tail taps can stand out.
+def noise_parts(rng, cfg, level, shape, head=False, tail=None):
+    """Far region, tail and the variants of Sin and of the rest of Omega' for the noise test.
+
+    Sfar is a multiple that makes both ties integer. Sin varies around 8 (CP + P)
+    Sfar / (N/4) and the rest of Omega' around (5 |Omega'| - N/2) Sfar / (N/2). With
+    head set, the rest of Omega' keeps the middle at the far mean and puts what is
+    left into the head, which then passes the head test.
     """
-    blocks = link_start
+    lay = Layout(cfg)
+    quarter, inside, inner = lay.quarter, lay.inside_count, lay.inner
+    unit = math.lcm(quarter // math.gcd(quarter, 8 * inside),
+                    2 * quarter // math.gcd(2 * quarter, 5 * inner))
+    sfar = max(1, round(quarter * level / unit)) * unit
+    taps = fill(Taps(rng, cfg["size"]), lay.far, sfar)[0]
+    mean = sfar / quarter
+    sin_tie = 8 * inside * sfar // quarter
+    rest_tie = (5 * inner - 2 * quarter) * sfar // (2 * quarter)
+    if tail is None:
+        taps.noise_power(lay.tail, mean)
+    else:
+        taps = fill(taps, lay.tail, int(tail * sin_tie))[0]
+
+    weights = inside_weights(lay, shape)
+    inside_parts = dict(zip(("under", "at", "over"), fill(taps, lay.inside, sin_tie, weights,
+                                                          (-1, 0, 1))))
+    inside_parts["low"] = fill(taps, lay.inside, int(0.7 * sin_tie), weights)[0]
+    inside_parts["high"] = fill(taps, lay.inside, 2 * sin_tie, weights)[0]
+
+    def rest_weights(total):
+        if not head:
+            return None
+        weights = np.ones(len(lay.rest))
+        share = (total / mean - len(lay.middle)) / len(lay.head_only)
+        weights[:len(lay.head_only)] = share
+        return weights
+
+    # a head mean between the least that passes the head test and the most that keeps the
+    # second condition true, with the middle and far region at the far mean
+    low = 0.7 * rest_tie
+    if head:
+        cp, count, middle = cfg["cp"], len(lay.head_only), len(lay.middle)
+        overlap = max(0, lay.head_end - lay.far_start)
+        floor = (3 * cp * (middle + quarter) - overlap * (inner + 2 * cp)) / (count * (inner - cp))
+        ceiling = (2.5 * inner - quarter - middle) / count
+        if floor >= ceiling:
+            fail("noise test construction: no hot head passes at N %d CP %d P %d"
+                 % (cfg["size"], cp, cfg["precursor"]))
+        low = ((floor + ceiling) / 2 * count + middle) * mean
+    rest_parts = dict(zip(("under", "at", "over"), fill(taps, lay.rest, rest_tie,
+                                                        rest_weights(rest_tie), (-1, 0, 1))))
+    rest_parts["low"] = fill(taps, lay.rest, int(low), rest_weights(low))[0]
+    rest_parts["high"] = fill(taps, lay.rest, int(1.5 * rest_tie), rest_weights(1.5 * rest_tie))[0]
+
+    def block(inside_part, rest_part):
+        taps = inside_parts[inside_part].copy()
+        taps.take(rest_parts[rest_part], lay.rest)
+        return taps.pair()
+    return block
+
+
+NOISE_FAILS = {4, 5, 7, 8}
+
+
+def noise_vectors(sender):
+    """Noise test at the tie of each condition at every size, prefix and precursor, then
+    against the head and excess tests."""
+    rng = sender.rng
     for n_log in range(4):
         for cp_eighth in (0, 1):
             size = 64 << n_log
             cp = size // 8 if cp_eighth else size // 4
-            for precursor in (0, int(rng.integers(1, cp + 1))):
-                cfg = tapdet_config(rng, n_log, cp_eighth)
-                cfg["precursor"], cfg["long_ratio"] = precursor, 0x18
-                write_config(out, cfg)
-                _, inner_end, _ = regions(cfg)
-                for test in ("echo", "head"):
-                    if test == "echo":
-                        places, amplitude = [inner_end - 1], 30000
-                    else:
-                        places, amplitude = list(range(cp, cp + cp // 2)), 20000
-                    stamp = Taps(rng, size)
-                    stamp.noise(places, amplitude, spread=0.05)
-                    pairs = tail_pair(rng, cfg, True, "none")
-                    for edge, (h_i, h_q) in zip(("at", "above"), pairs):
-                        h_i[places] = stamp.h_i[places]
-                        h_q[places] = stamp.h_q[places]
-                        kind = "tail_%s_%s" % (edge, test)
-                        check_margins(tally, cfg, (h_i, h_q), kind)
-                        write_taps(out, rng, cfg, h_i, h_q, kind, int(rng.integers(0, 4)),
-                                   blocks % LINKS, tally=tally)
-                        blocks += 1
-    return blocks
+            for precursor in precursors(rng, cp):
+                quarter = size // 4
+                a_step, b_step = quarter, 2 * quarter
+
+                # each condition at its tie with the other true, both at once, and one alone
+                cfg = sender.config(n_log, cp_eighth, precursor, int(rng.choice([0, 0x18])))
+                block = noise_parts(rng, cfg, 10 ** rng.uniform(3, 5.5), "channel")
+                for edge, margin in (("under", -1), ("at", 0), ("over", 1)):
+                    rules = NOISE_FAILS if margin > 0 else {3}
+                    sender.send(cfg, "noise_a_" + edge, block(edge, "low"),
+                                {"noise_a": margin * a_step}, rules)
+                    sender.send(cfg, "noise_b_" + edge, block("low", edge),
+                                {"noise_b": margin * b_step}, rules)
+                sender.send(cfg, "noise_ab_at", block("at", "at"), {"noise_a": 0, "noise_b": 0},
+                            {3})
+                sender.send(cfg, "noise_ab_over", block("over", "over"),
+                            {"noise_a": a_step, "noise_b": b_step}, NOISE_FAILS)
+                sender.send(cfg, "noise_a_true_b_false", block("low", "high"), None, NOISE_FAILS)
+                sender.send(cfg, "noise_a_false_b_true", block("high", "low"), None, NOISE_FAILS)
+
+                # near full scale, with a flat channel inside
+                block = noise_parts(rng, cfg, POWER_CAP / 20, "flat")
+                sender.send(cfg, "full_noise_a_at", block("at", "low"), {"noise_a": 0}, {3})
+                sender.send(cfg, "full_noise_a_over", block("over", "low"), {"noise_a": a_step},
+                            NOISE_FAILS)
+                sender.send(cfg, "full_noise_b_at", block("low", "at"), {"noise_b": 0}, {3})
+                sender.send(cfg, "full_noise_b_over", block("low", "over"), {"noise_b": b_step},
+                            NOISE_FAILS)
+                sender.send(cfg, "full_noise_ab_at", block("at", "at"),
+                            {"noise_a": 0, "noise_b": 0}, {3})
+
+                # noise test against the head test, then against the excess test
+                for name, ratio, rule, options in (("head", 0x18, 4, dict(head=True)),
+                                                   ("excess", 0, 5, dict(tail=1.2))):
+                    cfg = sender.config(n_log, cp_eighth, precursor, ratio)
+                    block = noise_parts(rng, cfg, 10 ** rng.uniform(3, 5), "channel", **options)
+                    for edge, margin in (("at", 0), ("over", 1)):
+                        rules = {rule} if margin else {3}
+                        sender.send(cfg, "order_noise_a_%s_%s" % (name, edge), block(edge, "low"),
+                                    {"noise_a": margin * a_step}, rules)
+                        sender.send(cfg, "order_noise_b_%s_%s" % (name, edge), block("low", edge),
+                                    {"noise_b": margin * b_step}, rules)
 
 
-# Whole-link runs of the channels that motivated the tests beyond the prefix
+# Excess test
+
+def excess_parts(rng, cfg, hit, location, level):
+    """Blocks one step under the tie of the excess test, at it and one step over.
+
+    Sin is the tuned sum, and the tie is at Sin = 2 (S_tail + S_rest) - K Sfar / (N/4)
+    with K = 2 |Omega| - N/2 - (CP + P). Sfar is a multiple that makes it an
+    integer. The power beyond the prefix sits in the tail or in the rest of
+    Omega', as one strong tap when the scan must find no hit.
+    """
+    lay = Layout(cfg)
+    quarter, weight = lay.quarter, lay.far_weight
+    unit = quarter // math.gcd(quarter, weight) if weight else 1
+    sfar = max(1, round(quarter * level / unit)) * unit
+    taps = fill(Taps(rng, cfg["size"]), lay.far, sfar)[0]
+    target = rng.uniform(1e8, 8e8)
+    places = lay.tail if location == "tail" else lay.rest
+    quiet = lay.rest if location == "tail" else lay.tail
+    taps.noise_power(quiet, sfar / quarter)
+    weights = one_strong(rng, places, 3000.0) if hit == "none" else None
+    taps = fill(taps, places, int(target / 2), weights)[0]
+    sin_tie = 2 * taps.power(lay.tail + lay.rest) - weight * sfar // quarter
+    shape = {"none": "flat", "inside": "channel", "cp": "cp"}[hit]
+    return edges(fill(taps, lay.inside, sin_tie, inside_weights(lay, shape), (1, 0, -1)))
+
+
+def negative_parts(rng, cfg):
+    """Excess-test blocks at the tie and a step either side, with both sides negative.
+
+    Both sides are negative at the tie once Omega less the far region holds a
+    lower mean than the far region. Both conditions of the noise test then
+    hold, so rule 3 decides these blocks.
+    """
+    lay = Layout(cfg)
+    quarter, weight, inside = lay.quarter, lay.far_weight, lay.inside_count
+    unit = quarter // math.gcd(quarter, weight) if weight else 1
+    sfar = max(1, round(quarter * 10 ** rng.uniform(4, 7) / unit)) * unit
+    taps = fill(Taps(rng, cfg["size"]), lay.far, sfar)[0]
+    beyond = lay.tail + lay.rest
+    target = (3 * lay.size / 4 - 5 * inside / 4) * sfar / quarter
+    taps.noise_power(beyond, target / len(beyond), spread=0.02)
+    sin_tie = 2 * taps.power(beyond) - weight * sfar // quarter
+    return edges(fill(taps, lay.inside, sin_tie, inside_weights(lay, "flat"), (1, 0, -1)))
+
+
+def one_side_negative(rng, cfg, side):
+    """One side of the excess test negative: the right side under a hot rest of Omega', which
+    fails the noise test and passes the excess test, or the left side under a strong channel,
+    which fails both."""
+    lay = Layout(cfg)
+    taps = Taps(rng, cfg["size"])
+    mean = 10 ** rng.uniform(3, 6)
+    taps.noise_power(lay.far, mean, spread=0.02)
+    if side == "right":
+        taps.noise_power(lay.tail, mean)
+        taps.noise_power(lay.rest, 1.3 * (2.5 * lay.inner - lay.quarter) / len(lay.rest) * mean)
+        taps.noise_power(lay.inside, mean / 2)
+    else:
+        taps.noise_power(lay.tail + lay.rest, mean / 2)
+        taps = fill(taps, lay.inside, int(12 * lay.inside_count * mean),
+                    inside_weights(lay, "channel"))[0]
+    return taps.pair()
+
+
+def excess_vectors(sender):
+    """Excess test at its tie at every size, prefix and precursor, with and without a hit."""
+    rng = sender.rng
+    for n_log in range(4):
+        for cp_eighth in (0, 1):
+            size = 64 << n_log
+            cp = size // 8 if cp_eighth else size // 4
+            for precursor in precursors(rng, cp):
+                quarter = size // 4
+
+                # the power beyond the prefix in the tail, or in the rest of Omega' with the
+                # echo and head tests off
+                for hit, rule in (("none", 6), ("inside", 8), ("cp", 7)):
+                    location = str(rng.choice(["tail", "rest"]))
+                    ratio = int(rng.choice([0x18, 0xFF, int(rng.integers(2, 256))]))
+                    cfg = sender.config(n_log, cp_eighth, precursor,
+                                        ratio if location == "tail" else 0)
+                    blocks = excess_parts(rng, cfg, hit, location, 10 ** rng.uniform(2, 4))
+                    name = "excess_no_hit" if hit == "none" else "excess_hit_" + hit
+                    sender.steps(cfg, name, blocks, "excess", quarter,
+                                 {"under": {rule}, "at": {rule}, "over": {5}})
+
+                # both sides negative, then one side alone
+                cfg = sender.config(n_log, cp_eighth, precursor, int(rng.choice([0, 0x18])))
+                margins = {"under": -quarter, "at": 0, "over": quarter}
+                for edge, pair in negative_parts(rng, cfg).items():
+                    ours = sender.send(cfg, "excess_negative_" + edge, pair,
+                                       {"excess": margins[edge]}, {3})
+                    if not all(side < 0 for side in ours["sides"]["excess"]):
+                        fail("excess_negative_%s: sides %s" % (edge, ours["sides"]["excess"]))
+                for side, ratio, rules in (("right", 0, {5}), ("left", 0x18, {6, 7, 8})):
+                    cfg = sender.config(n_log, cp_eighth, precursor, ratio)
+                    name = "excess_%s_negative" % side
+                    ours = sender.send(cfg, name, one_side_negative(rng, cfg, side), None, rules)
+                    left, right = ours["sides"]["excess"]
+                    negative = right if side == "right" else left
+                    if not negative < 0 < left + right - negative:
+                        fail("%s: sides %d and %d" % (name, left, right))
+
+
+def head_excess_vectors(sender):
+    """Head test at its tie with the excess test true: a channel inside that fails the noise
+    test, and a tail that carries more than half of Sin."""
+    rng = sender.rng
+    for n_log in range(4):
+        for cp_eighth in (0, 1):
+            size = 64 << n_log
+            cp = size // 8 if cp_eighth else size // 4
+            for precursor in precursors(rng, cp):
+                cfg = sender.config(n_log, cp_eighth, precursor, 0x18)
+                lay = Layout(cfg)
+                at, over = [Taps.of(rng, pair) for pair in head_pair(rng, cfg, "flat", False)]
+                sin = 10 * lay.inside_count * at.power(lay.far) // lay.quarter
+                outer = fill(at, lay.inside, sin, inside_weights(lay, "channel"))[0]
+                outer = fill(outer, lay.tail, int(1.5 * sin))[0]
+                for block in (at, over):
+                    block.take(outer, lay.inside + lay.tail)
+                sender.steps(cfg, "order_head_excess", {"at": at.pair(), "over": over.pair()},
+                             "head", lay.inner - cp, {"at": {5}, "over": {4}})
+
+
+# Full-scale blocks
+
+FULL_SCALE = [-MANT_MAX - 1, MANT_MAX]
+
+
+def full_vectors(sender):
+    """Every combination of the parts of a block (inside, tail, far region, head outside the
+    far region and middle) at zero or at full scale.
+
+    P = 0 and P = CP take every mantissa at -32768. A third P takes 32767 or a mix
+    of the two for each part. Blocks that the echo or head test decides are sent
+    again with LONG_RATIO at 0.
+    """
+    rng = sender.rng
+    for n_log in range(4):
+        for cp_eighth in (0, 1):
+            size = 64 << n_log
+            cp = size // 8 if cp_eighth else size // 4
+            for precursor in (0, precursors(rng, cp)[2], cp):
+                cfg = dict(size=size, cp=cp, precursor=precursor)
+                lay = Layout(cfg)
+                parts = [lay.inside, lay.tail, lay.far, lay.head_only, lay.middle]
+                blocks = []
+                for mask in range(1 << len(parts)):
+                    if any(mask >> index & 1 and not part for index, part in enumerate(parts)):
+                        continue
+                    taps = Taps(rng, size)
+                    for index, part in enumerate(parts):
+                        if not mask >> index & 1:
+                            continue
+                        pattern = "min" if precursor in (0, cp) else rng.choice(["max", "mix"])
+                        for tap in part:
+                            if pattern == "min":
+                                taps.h_i[tap] = taps.h_q[tap] = -MANT_MAX - 1
+                            elif pattern == "max":
+                                taps.h_i[tap] = taps.h_q[tap] = MANT_MAX
+                            else:
+                                taps.h_i[tap], taps.h_q[tap] = rng.choice(FULL_SCALE, 2)
+                    blocks.append(taps.pair())
+
+                cfg = sender.config(n_log, cp_eighth, precursor, 0xFF)
+                again = []
+                for pair in blocks:
+                    ours = sender.send(cfg, "full_scale" if precursor in (0, cp) else "full_mixed",
+                                       pair)
+                    if ours["rule"] in (2, 4):
+                        again.append(pair)
+                if again:
+                    cfg = sender.config(n_log, cp_eighth, precursor, 0)
+                    for pair in again:
+                        sender.send(cfg, "full_ratio_off", pair)
+
+
+# Whole-link runs of the channels behind the decision rules
 
 LINK_RUNS = [
-    # name, N_LOG, channel, SNR in dB
-    ("n64_equal24_10db", 0, "equal24", 10.0),
-    ("n64_equal24_30db", 0, "equal24", 30.0),
-    ("n512_profile5_30db", 3, "profile5", 30.0),
-    ("n64_fixed3_30db", 0, "fixed3", 30.0),
+    # name, N_LOG, CP at N/8, P, channel, SNR in dB (noise rms for noise alone)
+    ("n64_equal24_10db", 0, 0, 0, "equal24", 10.0),
+    ("n64_equal24_30db", 0, 0, 0, "equal24", 30.0),
+    ("n512_profile5_30db", 3, 0, 0, "profile5", 30.0),
+    ("n64_fixed3_30db", 0, 0, 0, "fixed3", 30.0),
+    ("n64_equal40_10db", 0, 0, 0, "equal40", 10.0),
+    ("n64_noise_cp8", 0, 1, 0, "noise", 200.0),
+    ("n512_noise_p128", 3, 0, 128, "noise", 200.0),
 ]
 
 
@@ -897,6 +1388,8 @@ def link_response(rng, kind, size):
     if kind == "equal24":
         gains = rng.standard_normal((4, 4, 24)) + 1j * rng.standard_normal((4, 4, 24))
         response[:, :, :24] = gains * math.sqrt(1.0 / 24 / 2)
+    elif kind == "equal40":
+        response = stim.channel_taps(rng, 4, 4, 0, size, delays=np.arange(40))
     elif kind == "profile5":
         response = stim.channel_taps(rng, 4, 4, 5, size)
     else:
@@ -910,12 +1403,15 @@ def link_run_vectors(out, rng, tally, link_start):
     """Every inverse block of a 4 x 4 packet run through the model's link runner."""
     blocks = link_start
     summary = []
-    for name, n_log, kind, snr_db in LINK_RUNS:
-        model_cfg = algo.Config(n_log=n_log, niter=3,
-                                tone_map=stim.map_words(stim.standard_used(n_log)),
+    for name, n_log, cp_eighth, precursor, kind, level in LINK_RUNS:
+        model_cfg = algo.Config(n_log=n_log, cp_eighth=bool(cp_eighth), precursor=precursor,
+                                niter=3, tone_map=stim.map_words(stim.standard_used(n_log)),
                                 training=stim.random_training(rng))
-        response = link_response(rng, kind, model_cfg.size)
-        yi, yq, erase, _ = stim.receive(rng, model_cfg, response, snr_db=snr_db)
+        if kind == "noise":
+            yi, yq, erase = stim.noise_only(rng, model_cfg, rms=level)
+        else:
+            response = link_response(rng, kind, model_cfg.size)
+            yi, yq, erase, _ = stim.receive(rng, model_cfg, response, snr_db=level)
 
         # the link runner's own inverse blocks, taken as it hands them to the detector
         captured = []
@@ -931,7 +1427,7 @@ def link_run_vectors(out, rng, tally, link_start):
         finally:
             fixed.tapdet = detector
 
-        cfg = tapdet_config(rng, n_log, 0)
+        cfg = tapdet_config(rng, n_log, cp_eighth)
         cfg.update(precursor=model_cfg.precursor, lmin=model_cfg.lmin,
                    long_ratio=model_cfg.long_ratio, nrx=4, nss=4, nsym=4, niter=3)
         write_config(out, cfg)
@@ -961,9 +1457,11 @@ def link_run_vectors(out, rng, tally, link_start):
     return blocks
 
 
-def tapdet_vectors(rng, rule_rng, tail_rng, path):
+def tapdet_vectors(seed, path):
     blocks = 0
     tally = DecisionTally()
+    rng, rule_rng, tail_rng, noise_rng, excess_rng, order_rng, full_rng = [
+        np.random.default_rng(seed + k) for k in range(7)]
     with open(path, "w") as out:
         out.write("# tce_tapdet vectors from gen_unit_vectors.py\n")
 
@@ -983,6 +1481,7 @@ def tapdet_vectors(rng, rule_rng, tail_rng, path):
                     write_antenna(out, rng, cfg)
 
         # sigma2 exponent clamps at both ends
+        tally.section = "sigma2 clamps"
         cfg = tapdet_config(rng, 0, 0)
         write_config(out, cfg)
         for e_h in (60, 127, -90, -128):
@@ -990,6 +1489,7 @@ def tapdet_vectors(rng, rule_rng, tail_rng, path):
             blocks += 1
 
         # back to back at N = 64 with eight links in flight, forward blocks between bursts
+        tally.section = "back to back"
         for burst in range(12):
             cfg = tapdet_config(rng, 0, int(rng.integers(2)))
             write_config(out, cfg)
@@ -1002,6 +1502,7 @@ def tapdet_vectors(rng, rule_rng, tail_rng, path):
             write_antenna(out, rng, cfg)
 
         # random configurations and links, every Nsym and Nss for the antenna step
+        tally.section = "random"
         for nsym in range(1, 5):
             for nss in range(1, nsym + 1):
                 for repeat in range(3):
@@ -1018,15 +1519,23 @@ def tapdet_vectors(rng, rule_rng, tail_rng, path):
                     for _ in range(4):
                         write_antenna(out, rng, cfg)
 
-        # head and echo tests at their boundaries, then packets of the channels behind them
-        blocks = beyond_prefix_vectors(out, rule_rng, tally, blocks)
-        blocks = link_run_vectors(out, rule_rng, tally, blocks)
+        # head and echo tests at their ties, then packets of the channels behind the rules
+        tally.section = "head and echo"
+        sender = Sender(out, rule_rng, tally, blocks)
+        beyond_prefix_vectors(sender)
+        tally.section = "link runs"
+        blocks = link_run_vectors(out, rule_rng, tally, sender.blocks)
 
-        # tail test at its boundary, on a generator of its own so that the blocks above keep theirs
-        blocks = tail_vectors(out, tail_rng, tally, blocks)
-
-        # the tail test against the head and echo tests, after the tail blocks on their generator
-        blocks = order_vectors(out, tail_rng, tally, blocks)
+        # one generator for each later group, so that a change to one leaves the others alone
+        for section, group_rng, group in (("tail", tail_rng, tail_vectors),
+                                          ("noise", noise_rng, noise_vectors),
+                                          ("excess", excess_rng, excess_vectors),
+                                          ("head and excess", order_rng, head_excess_vectors),
+                                          ("full scale", full_rng, full_vectors)):
+            tally.section = section
+            sender = Sender(out, group_rng, tally, blocks)
+            group(sender)
+            blocks = sender.blocks
         out.write("END\n")
     print(tally.text())
 
@@ -1038,8 +1547,7 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     xform_vectors(np.random.default_rng(args.seed), os.path.join(args.out, "xform.txt"))
-    tapdet_vectors(np.random.default_rng(args.seed + 1), np.random.default_rng(args.seed + 2),
-                   np.random.default_rng(args.seed + 3), os.path.join(args.out, "tapdet.txt"))
+    tapdet_vectors(args.seed + 1, os.path.join(args.out, "tapdet.txt"))
 
 
 if __name__ == "__main__":

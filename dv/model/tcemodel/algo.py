@@ -196,29 +196,9 @@ def run_link_double(h_ls, known, cfg, excision_en=True):
             feed = np.where(known, h_ls, estimate)
 
         taps_t = np.fft.ifft(feed)
-        power = np.abs(taps_t) ** 2
-        noise = power[cp:size - precursor]
-        emax = noise.max()
-        snoise = noise.sum()
-        sin = power.sum() - snoise
-        e3 = power[0:cp - 2] + power[1:cp - 1] + power[2:cp]
-        hits = np.flatnonzero(e3 > 3 * emax)
-        hit = int(hits[-1]) + 3 if len(hits) else None
-        head_end, inner_end = fixed.regions(size, cp, precursor)
-        sinner = power[cp:inner_end].sum()
-        if snoise - sinner > sin:
-            taps, flags = cp, fixed.FLAG_EXCESS
-        elif fixed.beyond_prefix(power[cp:head_end].sum(), sinner, power[cp:inner_end].max(),
-                                 size, cp, precursor, cfg.long_ratio):
-            taps, flags = cp, fixed.FLAG_LONG
-        elif hit is None:
-            taps, flags = cfg.lmin, fixed.FLAG_NOISE_ONLY
-        elif hit == cp:
-            taps, flags = cp, fixed.FLAG_LONG
-        elif snoise > sin:
-            taps, flags = cp, fixed.FLAG_EXCESS
-        else:
-            taps, flags = max(hit, cfg.lmin), 0
+        stats = fixed.block_stats(np.abs(taps_t) ** 2, size, cp, precursor)
+        snoise, sin, hit = stats["snoise"], stats["sin"], stats["hit"]
+        taps, flags = fixed.decide(stats, size, cp, precursor, cfg.lmin, cfg.long_ratio)
 
         kept = np.zeros(size, dtype=bool)
         kept[:taps] = True

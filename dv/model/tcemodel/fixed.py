@@ -404,18 +404,53 @@ def signal_level(sin, e_h):
 
 
 def regions(size, cp, precursor):
-    """Tap ranges of the tests beyond the prefix: head [cp, 2 cp) and inner [cp, inner_end)."""
-    return 2 * cp, size - precursor - size // 16
+    """End of the head, end of the inner region and start of the far region."""
+    inner_end = size - precursor - size // 16
+    return 2 * cp, inner_end, inner_end - size // 4
 
 
-def beyond_prefix(sh, sx, xmax, size, cp, precursor, long_ratio):
-    """LONG when the channel runs on past the prefix or an echo stands in the inner region."""
-    if not long_ratio:
-        return False
+def decide(stats, size, cp, precursor, lmin, long_ratio):
+    """Tap count and flags from the block figures, in the order of the decision rules.
+
+    The figures are exact integers in the bit-accurate model and floats in the
+    double model: snoise, sin, inner (Sinner), head (Shead), inner_max (Xmax),
+    far (Sfar) and hit (None when the scan has none).
+    """
+    quarter = size // 4
+    inside = cp + precursor
+    omega = size - precursor - cp
     inner = size - precursor - size // 16 - cp
-    if sh * (inner + 2 * cp) > 3 * cp * sx:
-        return True
-    return xmax * (inner - 1) > long_ratio * (sx - xmax)
+    snoise, sin, sinner, sfar = stats["snoise"], stats["sin"], stats["inner"], stats["far"]
+    xmax, hit = stats["inner_max"], stats["hit"]
+    if snoise - sinner > 2 * sin:
+        return cp, FLAG_EXCESS
+    if long_ratio and xmax * (inner - 1) > long_ratio * (sinner - xmax):
+        return cp, FLAG_LONG
+    if sin * quarter <= 8 * inside * sfar and 2 * sinner * quarter <= 5 * inner * sfar:
+        return lmin, FLAG_NOISE_ONLY
+    if long_ratio and stats["head"] * (inner + 2 * cp) > 3 * cp * sinner:
+        return cp, FLAG_LONG
+    if 2 * (snoise * quarter - omega * sfar) > sin * quarter - inside * sfar:
+        return cp, FLAG_EXCESS
+    if hit is None:
+        return lmin, FLAG_NOISE_ONLY
+    if hit == cp:
+        return cp, FLAG_LONG
+    return max(hit, lmin), 0
+
+
+def block_stats(power, size, cp, precursor):
+    """Sums, maxima and the scan hit of one block of tap powers."""
+    noise = power[cp:size - precursor]
+    head_end, inner_end, far_start = regions(size, cp, precursor)
+    emax = noise.max()
+    e3 = power[0:cp - 2] + power[1:cp - 1] + power[2:cp]
+    hits = np.flatnonzero(e3 > 3 * emax)
+    snoise = noise.sum()
+    return dict(emax=emax, snoise=snoise, sin=power.sum() - snoise,
+                head=power[cp:head_end].sum(), inner=power[cp:inner_end].sum(),
+                inner_max=power[cp:inner_end].max(), far=power[far_start:inner_end].sum(),
+                hit=int(hits[-1]) + 3 if len(hits) else None)
 
 
 def tapdet(hi, hq, e_h, n_log, cp_eighth, precursor, lmin, long_ratio, known_count):
@@ -426,38 +461,13 @@ def tapdet(hi, hq, e_h, n_log, cp_eighth, precursor, lmin, long_ratio, known_cou
     hq = np.asarray(hq, dtype=np.int64)
     power = hi * hi + hq * hq
 
-    noise = power[cp:size - precursor]
+    stats = {name: value if value is None else int(value)
+             for name, value in block_stats(power, size, cp, precursor).items()}
+    taps, flags = decide(stats, size, cp, precursor, lmin, long_ratio)
     omega = size - precursor - cp
-    emax = int(noise.max())
-    snoise = int(noise.sum())
-    sin = int(power.sum()) - snoise
-
-    head_end, inner_end = regions(size, cp, precursor)
-    sh = int(power[cp:head_end].sum())
-    sx = int(power[cp:inner_end].sum())
-    xmax = int(power[cp:inner_end].max())
-
-    e3 = power[0:cp - 2] + power[1:cp - 1] + power[2:cp]
-    hits = np.flatnonzero(e3 > 3 * emax)
-    hit = int(hits[-1]) + 3 if len(hits) else None
-
-    if snoise - sx > sin:
-        taps, flags = cp, FLAG_EXCESS
-    elif beyond_prefix(sh, sx, xmax, size, cp, precursor, long_ratio):
-        taps, flags = cp, FLAG_LONG
-    elif hit is None:
-        taps, flags = lmin, FLAG_NOISE_ONLY
-    elif hit == cp:
-        taps, flags = cp, FLAG_LONG
-    elif snoise > sin:
-        taps, flags = cp, FLAG_EXCESS
-    else:
-        taps, flags = max(hit, lmin), 0
-
     return dict(taps=taps, flags=flags,
-                sigma2=link_sigma2(snoise, omega, known_count, n, e_h),
-                level=signal_level(sin, e_h),
-                emax=emax, snoise=snoise, sin=sin, hit=hit, head=sh, inner=sx, inner_max=xmax)
+                sigma2=link_sigma2(stats["snoise"], omega, known_count, n, e_h),
+                level=signal_level(stats["sin"], e_h), **stats)
 
 
 def window(hi, hq, taps, precursor):

@@ -872,6 +872,8 @@ class Generator:
                 words = stim.map_words(stim.random_used(self.rng, n_log, step.get("density", 0.8)))
             elif tones == "none":
                 words = [0] * 16
+            elif isinstance(tones, dict):
+                words = stim.map_words(band_used(n_log, *tones["band"]))
             else:
                 words = [number(w) for w in tones]
             writes += [(0x100 + 4 * w, words[w]) for w in range(16)]
@@ -1113,8 +1115,9 @@ class Generator:
         """Fails the case unless every link of the last packet step's estimate is as the step says.
 
         `flags` names the one flag that every link carries (LONG, EXCESS,
-        NOISE_ONLY or NO_TONES), or `none`. `taps` is the L of every link (a
-        number or `cp`) and `taps_max` its upper bound.
+        NOISE_ONLY or NO_TONES), or `none`. With `LONG_OR_EXCESS` every link
+        carries LONG, EXCESS or both, and no other flag. `taps` is the L of
+        every link (a number, `cp` or `lmin`) and `taps_max` its upper bound.
         """
         packet = self.last_packet
         if packet is None or packet.result is None:
@@ -1122,18 +1125,22 @@ class Generator:
         cfg = packet.cfg
         links = packet.result["links"][:cfg.nrx * cfg.nss]
         label = "%d (%s)" % (packet.seq, self.last_label)
-        names = dict(LINK_FLAGS, none=0)
+        names = {name: {bit} for name, bit in LINK_FLAGS.items()}
+        names.update(none={0}, LONG_OR_EXCESS={fixed.FLAG_LONG, fixed.FLAG_EXCESS,
+                                               fixed.FLAG_LONG | fixed.FLAG_EXCESS})
         if step.get("flags", "none") not in names:
             raise CaseError("expect_links: no flag named %s" % step["flags"])
         wanted_flags = names[step["flags"]] if "flags" in step else None
         wanted_taps = step.get("taps")
         if wanted_taps == "cp":
             wanted_taps = cfg.cp
+        elif wanted_taps == "lmin":
+            wanted_taps = cfg.lmin
         most = step.get("taps_max")
 
         misses = []
         for index, link in enumerate(links):
-            good = wanted_flags is None or link["flags"] == wanted_flags
+            good = wanted_flags is None or link["flags"] in wanted_flags
             good = good and (wanted_taps is None or link["taps"] == wanted_taps)
             good = good and (most is None or link["taps"] <= most)
             if not good:
@@ -1396,6 +1403,17 @@ class Generator:
 
     def op_end(self, step):
         self.emit("END")
+
+
+def band_used(n_log, first, last):
+    """Tones first to last and their images N - last to N - first."""
+    size = 64 << n_log
+    if not 1 <= first <= last <= size // 2:
+        raise CaseError("tone_map band %d to %d at %d tones" % (first, last, size))
+    used = np.zeros(size, dtype=bool)
+    used[first:last + 1] = True
+    used[size - last:size - first + 1] = True
+    return used
 
 
 def flag_names(flags):
