@@ -1015,13 +1015,15 @@ A run of R unknown tones or fewer is therefore a linear ramp, and a longer run
 holds Va and ramps over its last R tones. With one known tone every tone takes
 its value.
 
-The interpolation follows a channel whose taps start at tap 0. One that
-starts d taps early or late turns in phase across the null tones, and the
-refills do not remove the error. On the standard tone map at N = 64 and 30
-dB (4x4, four training symbols, three iterations, registers at reset, SNR as the signal summed over the streams against the noise per receive tone), a 3-tap channel reaches about -39 dB NMSE at d = 0, -29 and -23 dB at d =
--2 and -3 (with P = 4), and about -27, -19 and -16 dB at d = +2, +3 and +5,
-while with every tone used it stays between -37 and -41 dB (``make model
-MODEL_ARGS="--offset --channels 160"``).
+The interpolation follows a channel whose taps start at tap 0. One that starts
+d taps early or late turns in phase across the null tones, and the refills do
+not remove the error. On the standard tone map at N = 64 and 30 dB (4x4, four
+training symbols, three iterations, registers at reset, SNR as the signal
+summed over the streams against the noise per receive tone), a 3-tap channel
+reaches about -39 dB NMSE at d = 0, -29 and -23 dB at d = -2 and -3 (with P =
+4), and about -27, -19 and -16 dB at d = +2, +3 and +5, while with every tone
+used it stays between -37 and -41 dB (``make model MODEL_ARGS="--offset
+--channels 160"``).
 
 Transform
 ~~~~~~~~~
@@ -1226,11 +1228,13 @@ from the final sigma2 of its links s = 0 to Nss - 1.
 
 The result is the power per tone of the noise region in the square of the
 output's units. It holds the received noise and the estimate's own error, so
-with null tones at high SNR it exceeds the noise. For the 12-tap 50 ns
-profile at 30 dB (4x4, four training symbols, three iterations, registers at reset, SNR as the signal summed over the streams against the noise per receive tone) and N = 64 on the standard map it is 2.6 dB above the noise
-on average and up to 4.6 dB on one antenna, while at N = 512 with eleven
-null tones at DC and eleven at the band edge it stays within 0.1 dB (``make
-model MODEL_ARGS="--offset --channels 160"``).
+with null tones at high SNR it exceeds the noise. For the 12-tap 50 ns profile
+at 30 dB (4x4, four training symbols, three iterations, registers at reset,
+SNR as the signal summed over the streams against the noise per receive tone)
+and N = 64 on the standard map it is 2.6 dB above the noise on average and up
+to 4.6 dB on one antenna, while at N = 512 with eleven null tones at DC and
+eleven at the band edge it stays within 0.1 dB (``make model
+MODEL_ARGS="--offset --channels 160"``).
 
 Output conversion
 ~~~~~~~~~~~~~~~~~
