@@ -531,7 +531,7 @@ taps at the end of the impulse response that are kept as channel, and ``LMIN``
 is the minimum window Lmin. ``OUT_SCALE`` is S, the output's power-of-two
 scale. ``BETA`` is the excision threshold, where 0 disables excision.
 ``LONG_RATIO`` is the ratio of the echo test beyond the prefix, and 0
-disables both tests beyond the prefix (rules 2 and 3 of "Tap statistics and
+disables the echo and the head test (rules 2 and 4 of "Tap statistics and
 decision"). ``GAMMA``
 is the threshold of the jammed-tone detector (see "Jammed-tone detector"),
 where 0 disables the detector. It is independent of ``BETA``. Software
@@ -1098,12 +1098,13 @@ The decision takes the first rule that applies:
 2. ``LONG_RATIO`` is not zero and
    ``Xmax * (|Omega'| - 1) > LONG_RATIO * (Sinner - Xmax)``: L = CP, flag
    LONG.
-3. ``Sin * N/4 <= 8 (CP + P) * Sfar`` and
-   ``2 Sinner * N/4 <= 5 |Omega'| * Sfar``: L = Lmin, flag NOISE_ONLY.
+3. ``Sin * N/4 <= 8 (CP + P) * Sfar``,
+   ``2 Sinner * N/4 <= 5 |Omega'| * Sfar`` and
+   ``Sfar * |Omega'| <= 2 Sinner * N/4``: L = Lmin, flag NOISE_ONLY.
 4. ``LONG_RATIO`` is not zero and
    ``Shead * (|Omega'| + 2 CP) > 3 CP * Sinner``: L = CP, flag LONG.
-5. ``2 (Snoise * N/4 - |Omega| * Sfar) > Sin * N/4 - (CP + P) * Sfar``: L =
-   CP, flag EXCESS.
+5. ``2 (Snoise * N/4 - |Omega| * Sfar) > Sin * N/4 - (CP + P) * Sfar`` or
+   ``Snoise > Sin``: L = CP, flag EXCESS.
 6. No hit: L = Lmin, flag NOISE_ONLY.
 7. The hit is CP: L = CP, flag LONG.
 8. Otherwise L = max(hit, Lmin), no flag.
@@ -1120,9 +1121,13 @@ Rules 3 and 5 take the far region as the noise floor. A channel of up to
 about half the symbol leaves it to noise and leakage, and it lies clear of
 the taps next to tap 0 on either side. Rule 3 finds a link with no channel.
 Its taps inside carry at most 8 times the mean tap power of the far region,
-and the inner region at most 2.5 times. Rule 5 finds a channel that runs on
-past the prefix. Above the noise floor it puts at least half as much power
-beyond the prefix as inside.
+and the means of the inner and the far region agree within a factor of 2.5
+one way and 2 the other, so that a cluster of channel taps in the far region
+cannot pass for the floor. Rule 5 finds a channel that runs on past the
+prefix. Above the noise floor it puts at least half as much power beyond the
+prefix as inside, or it puts more power beyond the prefix than inside
+outright. The second test would trip on noise alone, because Omega holds
+more taps than the taps inside, but rule 3 takes noise alone first.
 
 The two factors of rule 3 are set by the interpolation across null tones.
 With noise alone, the ramps and held values across a wide band of unknown
@@ -1152,13 +1157,13 @@ can stand out as an echo in Omega'.
 
 The rules have limits that software should know. On the standard tone maps
 a link whose channel is weak against the noise falls to Lmin with
-NOISE_ONLY: at 4x4, four symbols and reset registers, between 25% and 45% of
-the links of the 5- to 12-tap profiles at 5 dB and up to 7% at 10 dB, from
-the SNR summed over the streams against the noise per receive tone (``make
-model MODEL_ARGS=--long``). A channel that fills most of the symbol, so that
+NOISE_ONLY, as noise alone does (``make model MODEL_ARGS=--long`` gives the
+share per profile and SNR). A channel that fills most of the symbol, so that
 the far region holds channel as well, is flagged NOISE_ONLY too, and so is a
-channel more than about 2.5 CP taps long with P = CP. A channel whose late
-taps hold only a few per cent of its power can pass every rule at low SNR.
+channel more than about 2.5 CP taps long with P = CP. A channel that lies
+wholly in the precursor window has no hit and is flagged NOISE_ONLY,
+although the window keeps it. A channel whose late taps hold only a few per
+cent of its power can pass every rule at low SNR.
 
 For example, take N = 64, CP = 16 and P = 0, so the head is taps 16 to 31,
 Omega' is taps 16 to 59, ``|Omega'|`` = 44, Phi is taps 44 to 59 and the

@@ -368,6 +368,7 @@ module tce_tapdet
   logic        [  QUAD_W:0]                    noise_word_5;
   logic        [QUAD_W+1:0]                    noise_triple_5;
   logic        [  QUAD_W:0]                    inner_word_5;
+  logic        [QUAD_W+4:0]                    inner_ten_5;
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < 2; k++) begin
@@ -379,16 +380,20 @@ module tce_tapdet
     noise_triple_5 <= (QUAD_W + 2)'(noise_4[0]) + (QUAD_W + 2)'(noise_4[1]) +
         (QUAD_W + 2)'({noise_4[0], 1'b0}) + (QUAD_W + 2)'({noise_4[1], 1'b0});
     inner_word_5 <= (QUAD_W + 1)'(inner_4[0]) + (QUAD_W + 1)'(inner_4[1]);
+    inner_ten_5 <= (QUAD_W + 5)'({inner_4[0], 3'b000}) + (QUAD_W + 5)'({inner_4[1], 3'b000}) +
+        (QUAD_W + 5)'({inner_4[0], 1'b0}) + (QUAD_W + 5)'({inner_4[1], 1'b0});
   end
 
   // Noise bound N/4 Snoise + 8 (CP + P) Sfar, flat bound
-  // 5 |Omega'| Sfar - N/2 Sinner and excess bound 3 N/4 Snoise +
-  // (CP + P - 2 |Omega|) Sfar
+  // 5 |Omega'| Sfar - N/2 Sinner, far bound 5N/2 Sinner - 5 |Omega'| Sfar
+  // and excess bound 3 N/4 Snoise + (CP + P - 2 |Omega|) Sfar
   logic        [BOUND_W-1:0] noise_bound_r;
   logic signed [BOUND_W-1:0] flat_bound_r;
+  logic signed [BOUND_W-1:0] far_bound_r;
   logic signed [BOUND_W-1:0] excess_bound_r;
   logic        [BOUND_W-1:0] noise_bound_word;
   logic signed [BOUND_W-1:0] flat_bound_word;
+  logic signed [BOUND_W-1:0] far_bound_word;
   logic signed [BOUND_W-1:0] excess_bound_word;
 
   always_comb begin
@@ -396,6 +401,8 @@ module tce_tapdet
         quarter(QUARTER_IN_W'(noise_word_5));
     flat_bound_word = BOUND_W'(far_flat_5[0]) + BOUND_W'(far_flat_5[1]) -
         $signed(quarter(QUARTER_IN_W'({inner_word_5, 1'b0})));
+    far_bound_word = $signed(quarter(QUARTER_IN_W'(inner_ten_5))) - BOUND_W'(far_flat_5[0]) -
+        BOUND_W'(far_flat_5[1]);
     excess_bound_word = BOUND_W'($signed(far_excess_5[0])) + BOUND_W'($signed(far_excess_5[1])) +
         $signed(quarter(QUARTER_IN_W'(noise_triple_5)));
   end
@@ -405,10 +412,12 @@ module tce_tapdet
       if (first_r[5]) begin
         noise_bound_r  <= noise_bound_word;
         flat_bound_r   <= flat_bound_word;
+        far_bound_r    <= far_bound_word;
         excess_bound_r <= excess_bound_word;
       end else begin
         noise_bound_r  <= noise_bound_r + noise_bound_word;
         flat_bound_r   <= flat_bound_r + flat_bound_word;
+        far_bound_r    <= far_bound_r + far_bound_word;
         excess_bound_r <= excess_bound_r + excess_bound_word;
       end
     end
@@ -427,6 +436,7 @@ module tce_tapdet
   logic                   noise_inside_6;
   logic                   noise_flat_6;
   logic                   excess_6;
+  logic                   plain_excess_6;
   logic [NOISE_SUM_W-1:0] snoise_6;
   logic [NOISE_SUM_W-1:0] sin_6;
 
@@ -461,8 +471,11 @@ module tce_tapdet
 
       // Tests against the far region, each against N/4 Stotal
       noise_inside_6 <= noise_bound_r >= quarter(QUARTER_IN_W'(stotal_r));
-      noise_flat_6 <= !flat_bound_r[BOUND_W-1];
+      noise_flat_6 <= !flat_bound_r[BOUND_W-1] && !far_bound_r[BOUND_W-1];
       excess_6 <= excess_bound_r > $signed(quarter(QUARTER_IN_W'(stotal_r)));
+
+      // Snoise > Sin, written as 2 Snoise > Stotal
+      plain_excess_6 <= {snoise_r, 1'b0} > {1'b0, stotal_r};
       snoise_6 <= snoise_r;
       sin_6    <= stotal_r - snoise_r;
     end
@@ -518,7 +531,7 @@ module tce_tapdet
     end else if (head) begin
       decision.taps = TAP_W'(cp_r);
       decision.flags.long_channel = 1'b1;
-    end else if (excess_6) begin
+    end else if (excess_6 || plain_excess_6) begin
       decision.taps = TAP_W'(cp_r);
       decision.flags.excess = 1'b1;
     end else if (!hit_found_nxt) begin
@@ -614,6 +627,7 @@ module tce_tapdet
   logic        [NOISE_SUM_W-1:0] sfar_r;
   logic        [    BOUND_W-1:0] noise_bound_check;
   logic signed [    BOUND_W-1:0] flat_bound_check;
+  logic signed [    BOUND_W-1:0] far_bound_check;
   logic signed [    BOUND_W-1:0] excess_bound_check;
 
   always_ff @(posedge i_clk) begin
@@ -626,6 +640,8 @@ module tce_tapdet
     noise_bound_check = quarter(QUARTER_IN_W'(snoise_r)) + BOUND_W'(sfar_r) * noise_weight_r;
     flat_bound_check = $signed(BOUND_W'(sfar_r) * flat_weight_r) -
         $signed(quarter(QUARTER_IN_W'({sinner_r, 1'b0})));
+    far_bound_check = $signed(quarter(QUARTER_IN_W'(sinner_r) * 10)) -
+        $signed(BOUND_W'(sfar_r) * flat_weight_r);
     excess_bound_check = $signed(BOUND_W'(sfar_r)) * excess_weight_r +
         $signed(quarter(QUARTER_IN_W'(snoise_r) * 3));
   end
@@ -633,6 +649,7 @@ module tce_tapdet
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[5] && last_r[5] |-> NOISE_SUM_W'(sinner_r) >= sfar_r &&
       noise_bound_r == noise_bound_check && flat_bound_r == flat_bound_check &&
+      far_bound_r == far_bound_check &&
       excess_bound_r == excess_bound_check);
 
   // Contracts of the sequencer proof. Each inverse block gets one decision,

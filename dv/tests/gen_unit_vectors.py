@@ -320,8 +320,10 @@ SIDE_NAMES = {
     "echo": ("Xmax (|Omega'| - 1)", "LONG_RATIO (Sinner - Xmax)"),
     "noise_a": ("Sin N/4", "8 (CP + P) Sfar"),
     "noise_b": ("2 Sinner N/4", "5 |Omega'| Sfar"),
+    "noise_c": ("Sfar |Omega'|", "2 Sinner N/4"),
     "head": ("Shead (|Omega'| + 2 CP)", "3 CP Sinner"),
     "excess": ("2 (Snoise N/4 - |Omega| Sfar)", "Sin N/4 - (CP + P) Sfar"),
+    "plain": ("Snoise", "Sin"),
 }
 
 
@@ -381,23 +383,25 @@ def decision(cfg, power):
         "echo": (xmax * (inner - 1), ratio * (sinner - xmax)),
         "noise_a": (sin * quarter, 8 * inside * sfar),
         "noise_b": (2 * sinner * quarter, 5 * inner * sfar),
+        "noise_c": (sfar * inner, 2 * sinner * quarter),
         "head": (stats["head"] * (inner + 2 * cp), 3 * cp * sinner),
         "excess": (2 * (snoise * quarter - omega * sfar), sin * quarter - inside * sfar),
+        "plain": (snoise, sin),
     }
     terms = {"Snoise N/4": snoise * quarter, "|Omega| Sfar": omega * sfar,
              "(CP + P) Sfar": inside * sfar}
     margin = {name: left - right for name, (left, right) in sides.items()}
 
-    # the two conditions of the noise test hold at a margin of zero or less
+    # the three conditions of the noise test hold at a margin of zero or less
     if margin["tail"] > 0:
         rule = 1
     elif ratio and margin["echo"] > 0:
         rule = 2
-    elif margin["noise_a"] <= 0 and margin["noise_b"] <= 0:
+    elif margin["noise_a"] <= 0 and margin["noise_b"] <= 0 and margin["noise_c"] <= 0:
         rule = 3
     elif ratio and margin["head"] > 0:
         rule = 4
-    elif margin["excess"] > 0:
+    elif margin["excess"] > 0 or margin["plain"] > 0:
         rule = 5
     elif hit is None:
         rule = 6
@@ -464,6 +468,7 @@ class DecisionTally:
         self.sections = {}
         self.section = "directed kinds"
         self.widest = {}
+        self.left_out = []
 
     def add(self, cfg, h_i, h_q, result, label):
         power = [int(i) * int(i) + int(q) * int(q) for i, q in zip(h_i, h_q)]
@@ -508,6 +513,9 @@ class DecisionTally:
         lines.append("tapdet: boundary blocks (rule: count):")
         for name, counts in sorted(self.boundary.items()):
             lines.append("  %-28s %5d   %s" % (name, sum(counts.values()), by_rule(counts)))
+        if self.left_out:
+            lines.append("tapdet: boundary blocks left out, because no block can meet them:")
+            lines.extend("  " + text for text in self.left_out)
         possible = widest_possible()
         lines.append("tapdet: widest side in bits signed, reached of possible (limit %d):"
                      % SIDE_BITS)
@@ -741,8 +749,9 @@ class Sender:
         write_config(self.out, cfg)
         return cfg
 
-    def send(self, cfg, kind, pair, margins=None, rules=None):
-        """Sends a block whose margins (left less right side) and rule must be as given."""
+    def send(self, cfg, kind, pair, margins=None, rules=None, holds=()):
+        """Sends a block whose margins (left less right side) and rule must be as given, and
+        whose tests named in holds must not be over their tie."""
         power = pair[0].astype(np.int64) ** 2 + pair[1].astype(np.int64) ** 2
         ours = decision(cfg, power)
         for test, value in (margins or {}).items():
@@ -750,6 +759,11 @@ class Sender:
                 fail("%s block at N %d CP %d P %d: %s margin %d, built for %d"
                      % (kind, cfg["size"], cfg["cp"], cfg["precursor"], test,
                         ours["margin"][test], value))
+        for test in holds:
+            if ours["margin"][test] > 0:
+                fail("%s block at N %d CP %d P %d: %s margin %d, built for at most 0"
+                     % (kind, cfg["size"], cfg["cp"], cfg["precursor"], test,
+                        ours["margin"][test]))
         if rules is not None and ours["rule"] not in rules:
             fail("%s block at N %d CP %d P %d LONG_RATIO %d: rule %d, built for %s, margins %s, "
                  "hit %s" % (kind, cfg["size"], cfg["cp"], cfg["precursor"], cfg["long_ratio"],
@@ -760,7 +774,7 @@ class Sender:
         self.blocks += 1
         return ours
 
-    def steps(self, cfg, kind, blocks, test, step, rules):
+    def steps(self, cfg, kind, blocks, test, step, rules, holds=()):
         """Sends blocks one step under the tie of a test, at it and one step over.
 
         blocks and rules are keyed by under, at and over. The block at the tie and
@@ -769,7 +783,8 @@ class Sender:
         margins = {"under": -step, "at": 0, "over": step}
         seen = {}
         for edge, pair in blocks.items():
-            ours = self.send(cfg, "%s_%s" % (kind, edge), pair, {test: margins[edge]}, rules[edge])
+            ours = self.send(cfg, "%s_%s" % (kind, edge), pair, {test: margins[edge]}, rules[edge],
+                             holds)
             seen[edge] = outcome(ours)
         if "over" in seen and seen["at"] == seen["over"]:
             fail("%s at N %d CP %d P %d: the tie and one step over both give L %d flags %d"
@@ -1156,24 +1171,26 @@ def noise_vectors(sender):
                 for edge, margin in (("under", -1), ("at", 0), ("over", 1)):
                     rules = NOISE_FAILS if margin > 0 else {3}
                     sender.send(cfg, "noise_a_" + edge, block(edge, "low"),
-                                {"noise_a": margin * a_step}, rules)
+                                {"noise_a": margin * a_step}, rules, ("noise_b", "noise_c"))
                     sender.send(cfg, "noise_b_" + edge, block("low", edge),
-                                {"noise_b": margin * b_step}, rules)
+                                {"noise_b": margin * b_step}, rules, ("noise_a", "noise_c"))
                 sender.send(cfg, "noise_ab_at", block("at", "at"), {"noise_a": 0, "noise_b": 0},
                             {3})
                 sender.send(cfg, "noise_ab_over", block("over", "over"),
-                            {"noise_a": a_step, "noise_b": b_step}, NOISE_FAILS)
-                sender.send(cfg, "noise_a_true_b_false", block("low", "high"), None, NOISE_FAILS)
-                sender.send(cfg, "noise_a_false_b_true", block("high", "low"), None, NOISE_FAILS)
+                            {"noise_a": a_step, "noise_b": b_step}, NOISE_FAILS, ("noise_c",))
+                sender.send(cfg, "noise_a_true_b_false", block("low", "high"), None, NOISE_FAILS,
+                            ("noise_a", "noise_c"))
+                sender.send(cfg, "noise_a_false_b_true", block("high", "low"), None, NOISE_FAILS,
+                            ("noise_b", "noise_c"))
 
                 # near full scale, with a flat channel inside
                 block = noise_parts(rng, cfg, POWER_CAP / 20, "flat")
                 sender.send(cfg, "full_noise_a_at", block("at", "low"), {"noise_a": 0}, {3})
                 sender.send(cfg, "full_noise_a_over", block("over", "low"), {"noise_a": a_step},
-                            NOISE_FAILS)
+                            NOISE_FAILS, ("noise_b", "noise_c"))
                 sender.send(cfg, "full_noise_b_at", block("low", "at"), {"noise_b": 0}, {3})
                 sender.send(cfg, "full_noise_b_over", block("low", "over"), {"noise_b": b_step},
-                            NOISE_FAILS)
+                            NOISE_FAILS, ("noise_a", "noise_c"))
                 sender.send(cfg, "full_noise_ab_at", block("at", "at"),
                             {"noise_a": 0, "noise_b": 0}, {3})
 
@@ -1185,9 +1202,9 @@ def noise_vectors(sender):
                     for edge, margin in (("at", 0), ("over", 1)):
                         rules = {rule} if margin else {3}
                         sender.send(cfg, "order_noise_a_%s_%s" % (name, edge), block(edge, "low"),
-                                    {"noise_a": margin * a_step}, rules)
+                                    {"noise_a": margin * a_step}, rules, ("noise_b", "noise_c"))
                         sender.send(cfg, "order_noise_b_%s_%s" % (name, edge), block("low", edge),
-                                    {"noise_b": margin * b_step}, rules)
+                                    {"noise_b": margin * b_step}, rules, ("noise_a", "noise_c"))
 
 
 # Excess test
@@ -1274,7 +1291,7 @@ def excess_vectors(sender):
                     blocks = excess_parts(rng, cfg, hit, location, 10 ** rng.uniform(2, 4))
                     name = "excess_no_hit" if hit == "none" else "excess_hit_" + hit
                     sender.steps(cfg, name, blocks, "excess", quarter,
-                                 {"under": {rule}, "at": {rule}, "over": {5}})
+                                 {"under": {rule}, "at": {rule}, "over": {5}}, ("plain",))
 
                 # both sides negative, then one side alone
                 cfg = sender.config(n_log, cp_eighth, precursor, int(rng.choice([0, 0x18])))
@@ -1313,6 +1330,190 @@ def head_excess_vectors(sender):
                     block.take(outer, lay.inside + lay.tail)
                 sender.steps(cfg, "order_head_excess", {"at": at.pair(), "over": over.pair()},
                              "head", lay.inner - cp, {"at": {5}, "over": {4}})
+
+
+# Third condition of the noise test
+
+def noise_c_parts(rng, cfg, level, shape="channel", head=False, plain=False):
+    """Blocks one step under the tie of the third condition of the noise test, at it and one
+    step over, with the first two conditions true.
+
+    With Srest the sum over Omega' less the far region, the tie is at
+    Srest = (|Omega'| - N/2) Sfar / (N/2), and Sfar is a multiple that makes it an
+    integer. Srest steps by one, so the margin steps by N/2. At the tie the second
+    condition holds with room to spare, and Sin sits below the tie of the first. With
+    head set, the head carries most of Srest and passes the head test. With plain
+    set, Sin is below Snoise, which fails the first condition of the excess test.
+    """
+    lay = Layout(cfg)
+    quarter, inner, inside = lay.quarter, lay.inner, lay.inside_count
+    spare = inner - 2 * quarter
+    unit = 2 * quarter // math.gcd(2 * quarter, spare)
+    sfar = max(1, round(quarter * level / unit)) * unit
+    taps = fill(Taps(rng, cfg["size"]), lay.far, sfar)[0]
+    rest_tie = spare * sfar // (2 * quarter)
+    taps.noise_power(lay.tail, sfar / (2 * quarter) * rng.uniform(0.5, 1.0))
+
+    if plain:
+        snoise = sfar + rest_tie + taps.power(lay.tail)
+        sin = int(rng.uniform(0.4, 0.8) * snoise)
+    else:
+        sin = int(rng.uniform(0.3, 0.9) * 8 * inside * sfar / quarter)
+        sin = min(sin, int(0.8 * POWER_CAP * inside))
+    taps = fill(taps, lay.inside, sin, inside_weights(lay, shape))[0]
+
+    weights = None
+    if head:
+        # a head sum three quarters of the way from the head test's tie to all of Srest,
+        # whose gap is a fraction of a per cent near the end of the range
+        cp = cfg["cp"]
+        least = 3 * cp * (sfar + rest_tie) / (inner + 2 * cp)
+        share = rest_tie - (rest_tie - least) / 4
+        weights = np.full(len(lay.rest), (rest_tie - share) / len(lay.middle))
+        weights[:len(lay.head_only)] = share / len(lay.head_only)
+    return edges(fill(taps, lay.rest, rest_tie, weights, (1, 0, -1)))
+
+
+def head_beats_noise_c(cfg):
+    """Whether the head test can pass at the tie of the third condition: all of Srest in
+    the head must beat the head test's tie, (|Omega'| - N/2) (|Omega'| - CP) > 6 CP N/4."""
+    lay = Layout(cfg)
+    return (lay.inner - 2 * lay.quarter) * (lay.inner - lay.cp) > 6 * lay.cp * lay.quarter
+
+
+def noise_c_limit_blocks(rng, cfg):
+    """The tie of the third condition and the nearest block under it where |Omega'| <= N/2.
+
+    Sfar |Omega'| then never exceeds 2 Sinner N/4, because Sinner >= Sfar. At
+    |Omega'| = N/2 the tie holds whenever Srest is zero, and one step under is a
+    single tap of power 1 in Srest. Below N/2 the tie needs Sinner = 0, and the
+    first condition and the tail test then need every tap at zero. The nearest
+    block under it is a single tap of power 1 in the far region.
+    """
+    lay = Layout(cfg)
+    taps = Taps(rng, cfg["size"])
+    if lay.inner == 2 * lay.quarter:
+        taps = fill(taps, lay.far, int(lay.quarter * 10 ** rng.uniform(3, 5)))[0]
+        taps.noise_power(lay.tail, taps.power(lay.far) / lay.quarter)
+        sin = int(rng.uniform(0.3, 0.9) * 8 * lay.inside_count * taps.power(lay.far)
+                  / lay.quarter)
+        taps = fill(taps, lay.inside, sin, inside_weights(lay, "channel"))[0]
+        under = taps.copy()
+        under.put(int(rng.choice(lay.rest)), (1, 0))
+        return {"under": under.pair(), "at": taps.pair()}, -2 * lay.quarter
+    under = taps.copy()
+    under.put(int(rng.choice(lay.far)), (1, 0))
+    return {"under": under.pair(), "at": taps.pair()}, lay.inner - 2 * lay.quarter
+
+
+def noise_c_vectors(sender):
+    """Third condition of the noise test at its tie at every size, prefix and precursor, then
+    against the head test and against the excess test on Snoise > Sin."""
+    rng = sender.rng
+    for n_log in range(4):
+        for cp_eighth in (0, 1):
+            size = 64 << n_log
+            cp = size // 8 if cp_eighth else size // 4
+            for precursor in precursors(rng, cp):
+                quarter = size // 4
+                step = 2 * quarter
+                where = "N %d CP %d P %d" % (size, cp, precursor)
+
+                if size - precursor - size // 16 - cp <= 2 * quarter:
+                    # a lone tap of power 1 trips the echo test, so both tests beyond are off
+                    cfg = sender.config(n_log, cp_eighth, precursor, 0)
+                    blocks, margin = noise_c_limit_blocks(rng, cfg)
+                    for edge, value in (("under", margin), ("at", 0)):
+                        sender.send(cfg, "noise_c_" + edge, blocks[edge], {"noise_c": value}, {3},
+                                    ("noise_a", "noise_b"))
+                    sender.tally.left_out.append(
+                        "noise_c_over, full_noise_c, order_noise_c_head and order_noise_c_plain "
+                        "at %s: |Omega'| <= N/2" % where)
+                    continue
+
+                cfg = sender.config(n_log, cp_eighth, precursor, int(rng.choice([0, 0x18])))
+                blocks = noise_c_parts(rng, cfg, 10 ** rng.uniform(3, 5.5))
+                sender.steps(cfg, "noise_c", blocks, "noise_c", step,
+                             {"under": {3}, "at": {3}, "over": NOISE_FAILS},
+                             ("noise_a", "noise_b"))
+
+                # near full scale, with a flat channel inside
+                blocks = noise_c_parts(rng, cfg, POWER_CAP / 3, "flat")
+                del blocks["under"]
+                sender.steps(cfg, "full_noise_c", blocks, "noise_c", step,
+                             {"at": {3}, "over": NOISE_FAILS}, ("noise_a", "noise_b"))
+
+                # against the head test, which can only pass here with a long Omega'
+                if head_beats_noise_c(cfg):
+                    cfg = sender.config(n_log, cp_eighth, precursor, 0x18)
+                    blocks = noise_c_parts(rng, cfg, 10 ** rng.uniform(3, 5), head=True)
+                    del blocks["under"]
+                    sender.steps(cfg, "order_noise_c_head", blocks, "noise_c", step,
+                                 {"at": {3}, "over": {4}}, ("noise_a", "noise_b"))
+                else:
+                    sender.tally.left_out.append(
+                        "order_noise_c_head at %s: (|Omega'| - N/2) (|Omega'| - CP) "
+                        "<= 6 CP N/4" % where)
+
+                # against the excess test on Snoise > Sin alone
+                cfg = sender.config(n_log, cp_eighth, precursor, 0)
+                blocks = noise_c_parts(rng, cfg, 10 ** rng.uniform(3, 5), plain=True)
+                del blocks["under"]
+                sender.steps(cfg, "order_noise_c_plain", blocks, "noise_c", step,
+                             {"at": {3}, "over": {5}}, ("noise_a", "noise_b", "excess"))
+
+
+# Excess test on Snoise > Sin
+
+def plain_parts(rng, cfg, hit, level):
+    """Blocks with Sin one over Snoise, equal to it and one under, where the noise test
+    fails on its third condition and the first condition of the excess test is false.
+
+    Omega' less the far region stays under the third condition's tie, so the far
+    region holds most of Snoise. When the scan must find no hit, one strong tap of
+    the far region raises Emax.
+    """
+    lay = Layout(cfg)
+    quarter = lay.quarter
+    weights = one_strong(rng, lay.far) if hit == "none" else None
+    taps = fill(Taps(rng, cfg["size"]), lay.far, int(quarter * level), weights)[0]
+    sfar = taps.power(lay.far)
+    rest = rng.uniform(0.1, 0.8) * (lay.inner - 2 * quarter) * sfar / (2 * quarter)
+    taps.noise_power(lay.rest, rest / len(lay.rest), spread=0.02)
+    taps.noise_power(lay.tail, sfar / quarter * rng.uniform(0.2, 1.0))
+    snoise = taps.power(lay.rest + lay.far + lay.tail)
+    shape = {"none": "flat", "inside": "channel", "cp": "cp"}[hit]
+    return edges(fill(taps, lay.inside, snoise, inside_weights(lay, shape), (1, 0, -1)))
+
+
+def plain_vectors(sender):
+    """Excess test on Snoise > Sin at its tie at every size, prefix and precursor, with and
+    without a hit, where its first condition is false.
+
+    With the first condition false, Snoise > Sin gives Snoise N/4 < (2 |Omega| - CP - P)
+    Sfar, so the second condition of the noise test holds, and the first holds unless
+    9 (CP + P) < 2 |Omega|. Where |Omega'| <= N/2 the third holds as well, rule 3 takes
+    every such block, and the group is left out.
+    """
+    rng = sender.rng
+    for n_log in range(4):
+        for cp_eighth in (0, 1):
+            size = 64 << n_log
+            cp = size // 8 if cp_eighth else size // 4
+            for precursor in precursors(rng, cp):
+                if size - precursor - size // 16 - cp <= size // 2:
+                    sender.tally.left_out.append(
+                        "excess_plain at N %d CP %d P %d: |Omega'| <= N/2 and "
+                        "9 (CP + P) >= 2 |Omega|" % (size, cp, precursor))
+                    continue
+                for hit, rule in (("none", 6), ("inside", 8), ("cp", 7)):
+                    ratio = 0 if hit == "none" else int(rng.choice([0, 0x18]))
+                    cfg = sender.config(n_log, cp_eighth, precursor, ratio)
+                    level = 10 ** rng.uniform(3, 6.5)
+                    blocks = plain_parts(rng, cfg, hit, level)
+                    name = "excess_plain_no_hit" if hit == "none" else "excess_plain_hit_" + hit
+                    sender.steps(cfg, name, blocks, "plain", 1,
+                                 {"under": {rule}, "at": {rule}, "over": {5}}, ("excess",))
 
 
 # Full-scale blocks
@@ -1460,8 +1661,8 @@ def link_run_vectors(out, rng, tally, link_start):
 def tapdet_vectors(seed, path):
     blocks = 0
     tally = DecisionTally()
-    rng, rule_rng, tail_rng, noise_rng, excess_rng, order_rng, full_rng = [
-        np.random.default_rng(seed + k) for k in range(7)]
+    rng, rule_rng, tail_rng, noise_rng, excess_rng, order_rng, full_rng, noise_c_rng, \
+        plain_rng = [np.random.default_rng(seed + k) for k in range(9)]
     with open(path, "w") as out:
         out.write("# tce_tapdet vectors from gen_unit_vectors.py\n")
 
@@ -1531,7 +1732,9 @@ def tapdet_vectors(seed, path):
                                           ("noise", noise_rng, noise_vectors),
                                           ("excess", excess_rng, excess_vectors),
                                           ("head and excess", order_rng, head_excess_vectors),
-                                          ("full scale", full_rng, full_vectors)):
+                                          ("full scale", full_rng, full_vectors),
+                                          ("noise third condition", noise_c_rng, noise_c_vectors),
+                                          ("excess on Snoise > Sin", plain_rng, plain_vectors)):
             tally.section = section
             sender = Sender(out, group_rng, tally, blocks)
             group(sender)

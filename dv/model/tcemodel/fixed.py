@@ -426,11 +426,12 @@ def decide(stats, size, cp, precursor, lmin, long_ratio):
         return cp, FLAG_EXCESS
     if long_ratio and xmax * (inner - 1) > long_ratio * (sinner - xmax):
         return cp, FLAG_LONG
-    if sin * quarter <= 8 * inside * sfar and 2 * sinner * quarter <= 5 * inner * sfar:
+    if (sin * quarter <= 8 * inside * sfar and 2 * sinner * quarter <= 5 * inner * sfar
+            and sfar * inner <= 2 * sinner * quarter):
         return lmin, FLAG_NOISE_ONLY
     if long_ratio and stats["head"] * (inner + 2 * cp) > 3 * cp * sinner:
         return cp, FLAG_LONG
-    if 2 * (snoise * quarter - omega * sfar) > sin * quarter - inside * sfar:
+    if 2 * (snoise * quarter - omega * sfar) > sin * quarter - inside * sfar or snoise > sin:
         return cp, FLAG_EXCESS
     if hit is None:
         return lmin, FLAG_NOISE_ONLY
