@@ -146,7 +146,9 @@ coverage-report:
 # 12 from the detector, DETECT state, noise credit and CFG3 lines. All 12 fell
 # in tce_ingest_detect.sv, so the third draws a stated count per file from the
 # same lines. The tce_tapdet.sv group was added later and drew six rows from the
-# lines of the tests beyond the prefix.
+# lines of the tests beyond the prefix. The noise and excess tests moved those
+# lines, so the group now counts the six rows drawn from the lines of these
+# tests instead.
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --count $(MUTANT_COUNT) \
 		--seed $(MUTANT_SEED)

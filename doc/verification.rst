@@ -410,26 +410,34 @@ Test cases
 ----------
 
 Every case names its builds and describes itself in its ``description`` key.
-The 142 cases in ``dv/tests/cases`` make 270 runs, 121 on the default build,
-79 on the ``EXCISION_EN`` = 0 build and 70 on the ``NUM_BANKS`` = 1 build.
+The 146 cases in ``dv/tests/cases`` make 274 runs, 123 on the default build,
+81 on the ``EXCISION_EN`` = 0 build and 70 on the ``NUM_BANKS`` = 1 build.
 With the model self-test, ``tb_xform`` and ``tb_tapdet``, ``make test``
-makes 273 runs. The table groups the cases by the part of the interface
+makes 277 runs. The table groups the cases by the part of the interface
 specification they exercise.
 
 ``tb_tapdet`` replays inverse blocks that ``dv/tests/gen_unit_vectors.py``
 writes with the model's decisions, noise results and antenna variances, and
 checks every one exactly. Besides random blocks of every kind it sends
-directed blocks for the first three rules of the decision at every N, both
-prefixes and P = 0, small, CP/2 and CP. Each of the tail, head and echo
-tests gets a block exactly on its boundary and one a step above it, blocks
-put power into the last N/16 taps of Omega and next to them, ``LONG_RATIO``
-= 0 turns off blocks that would trip the head or echo test, and blocks on
-which the tail test and a LONG test are both true show the order of the
-rules. Whole-link runs of 24 equal taps at 10 and 30 dB, the 5-tap channel
-on the standard map at N = 512 and the fixed-power case add the inverse
-blocks of every iteration. The generator works each decision out again from
-the power of the taps and stops on any difference from the model. Seed 1
-gives 2,050 blocks and 4,321 checks.
+directed blocks for every comparison of the decision at every N, both
+prefixes and P = 0, odd, not a multiple of 8 and CP. Each comparison gets
+blocks one step under its boundary, on it and one step over it, and the
+tie and the step over must end in different rules. The three conditions of
+the noise test are tried alone and together, the excess test with both of
+its sides negative and with either one, and ``Snoise > Sin`` with no hit, a
+hit at CP and a hit inside. Pairs of rules that are true at once show the
+order (tail and echo, tail and head, echo and noise, noise and head, noise
+and excess, head and excess, excess and a hit at CP, no hit and excess).
+Blocks at full scale, mantissas of -32768 or 32767 over whole regions,
+reach the widest side of every comparison. ``LONG_RATIO`` = 0 turns off
+blocks that would trip the head or echo test. Whole-link runs of 24 and 40
+equal taps, the 5-tap channel on the standard map at N = 512, the
+fixed-power case and noise alone at N = 64 and 512 add the inverse blocks of
+every iteration. The generator works each decision out again from the power
+of the taps, stops on any difference from the model, and prints the blocks
+per rule and per boundary group, with every boundary block that cannot
+exist in a configuration and the reason. Seed 1 gives 4,711 blocks and
+9,643 checks.
 
 .. list-table::
    :header-rows: 1
@@ -445,7 +453,8 @@ gives 2,050 blocks and 4,321 checks.
        Hadamard cover and the Nsym = 3 inverse, maps with no, one or few
        used tones, all 512 tones used and tone 511 alone
    * - Algorithm corners
-     - ``noise_only``, ``long_channel``, ``long_channel_dense``,
+     - ``noise_only``, ``noise_alone_decision``, ``long_channel``,
+       ``long_channel_dense``, ``long_channel_far``,
        ``long_channel_precursor``, ``short_channel_guard_band``,
        ``corner_precursor_wrap``,
        ``corner_all_saturated``, ``saturation_threshold``,
@@ -453,7 +462,11 @@ gives 2,050 blocks and 4,321 checks.
        ``excise_every_tone``, ``excision_mix_n512``, ``floor_sweep``,
        ``scale_floor_lmin``, ``register_extremes``, ``ignored_inputs``
      - the tap decision and its flags, LONG with L = CP on every link of a
-       4x4 packet whose taps run past the prefix at 10 and 30 dB, no flag
+       4x4 packet whose taps run past the prefix at 10 and 30 dB, LONG or
+       EXCESS with L = CP on every link of channels of 2.5 and 4 CP (40
+       and 32 equal taps at N = 64, 256 and 320 at N = 512), Lmin with
+       NOISE_ONLY on every link of noise alone at N = 64 and 512, both
+       prefixes and P = 0 and CP, no flag
        and L of 12 or less on every link of a clean 5-tap channel on the
        standard maps of 512 and 256 tones, LONG with L = CP for an echo at
        tap 40 with PRECURSOR = CP and EXCESS with L = CP for a channel
@@ -947,14 +960,14 @@ difference is the cost of the scans.
      - 1,196 (every link excises in both passes)
      - 7,354 to 7,432
    * - Jam packets of the worst case without the detector
-     - 1,180
-     - 7,293 and 7,495
+     - 1,158 and 1,180
+     - 7,229 and 7,495
    * - Mixed packets of the same
-     - 1,169
+     - 1,129 and 1,169
      - 7,411
    * - Noise only
-     - 1,145 and 1,129
-     - 7,279 and 7,307
+     - 1,129 and 1,141
+     - 7,307 and 7,296
    * - Largest
      - 1,196, 84 cycles of margin
      - 7,495, 1,505 cycles of margin
@@ -2971,8 +2984,11 @@ with the unchanged tree's builds already in place. Each copy built in 10 to
 
 The tests beyond the prefix in ``tce_tapdet`` came after these draws. Their
 lines, numbered as at the draw, are a section of ``dv/mutant_lines.txt``, and
-``MUTANT_GROUPS`` draws six rows from them with the same seed and operators.
-These are M52 to M57, three on control lines and three on data lines.
+``MUTANT_GROUPS`` drew six rows from them with the same seed and operators.
+These are M52 to M57, three on control lines and three on data lines. M54
+left the table when the noise and excess tests below removed its line (391,
+the decision on the tests beyond the prefix, condition inverted), and the
+other five moved with their lines.
 
 .. list-table::
    :header-rows: 1
@@ -2992,11 +3008,6 @@ These are M52 to M57, three on control lines and three on data lines.
      - ``<`` to ``<=``
      - killed (checks)
      - ``tb_tapdet``
-   * - M54
-     - 391, decision on the tests beyond the prefix
-     - condition inverted
-     - killed (checks)
-     - ``tb_tapdet``
    * - M55
      - 104, 3 CP
      - ``+`` to ``-``
@@ -3014,12 +3025,88 @@ These are M52 to M57, three on control lines and three on data lines.
      - ``tb_tapdet``
 
 M52 changes which of two equal powers the pair maximum takes, which never
-changes its value, and eqy proves the copy equal to the original on all 558
-partitions, with the link and antenna noise submodules read as black boxes
-with shared outputs. The four products and their compares carry no row,
-because no operator of the draw applies to a multiply, and the line of the
-compares starts with a parenthesis, which the draw skips. ``tb_tapdet``
-checks them at their boundaries instead (see "Test cases").
+changes its value, and eqy proves the copy equal to the original on all 613
+partitions of the present file, with the link and antenna noise submodules
+read as black boxes with shared outputs. The four products and their
+compares carry no row, because no operator of the draw applies to a
+multiply, and the line of the compares starts with a parenthesis, which the
+draw skips. ``tb_tapdet`` checks them at their boundaries instead (see "Test
+cases").
+
+The formatter changed only the spacing of the line of M55 (3 CP), so the
+draw no longer found its text and would have dropped the row although the
+line is still there. The row's old and new text now carry the new spacing,
+and the draw then moved it to line 115.
+
+The noise and excess tests against the far region moved the lines of that
+section, so its ranges stay in ``dv/mutant_lines.txt`` as comments and take
+no part in a later draw. Left in, they would have pointed at other lines of
+the file and counted none of M52 to M57 towards the group. A new section
+lists the lines that the far region added, numbered as at the draw: its
+constants and lane mask, the far pair and quad sums, the products and word
+sums of stage 5, the three bound accumulators, the new compares, the tail
+bound and the decision chain. The far sum that only the simulation checks
+of the bounds use is left out. The ``tce_tapdet.sv`` group of
+``MUTANT_GROUPS`` stays at six, which now counts the rows on these lines,
+and ``make mutants-draw-groups`` drew M58 to M63 from them, three on control
+lines and three on data lines. A second run of the draw adds no row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line of ``tce_tapdet.sv`` at the draw
+     - Fault
+     - Result
+     - Test
+   * - M58
+     - 503, echo test
+     - ``>`` to ``>=``
+     - killed (checks)
+     - ``tb_tapdet``
+   * - M59
+     - 465, excess test against the far region
+     - ``>`` to ``>=``
+     - killed (checks)
+     - ``tb_tapdet``
+   * - M60
+     - 512, decision on the echo test
+     - condition inverted
+     - killed (checks)
+     - ``tb_tapdet``
+   * - M61
+     - 411, flat bound accumulator
+     - ``+`` to ``-``
+     - killed (assertion)
+     - ``tb_tapdet``
+   * - M62
+     - 376, far product of the excess bound
+     - ``1'b0`` to ``1'b1``
+     - killed (assertion)
+     - ``tb_tapdet``
+   * - M63
+     - 132, shift by N/4 at N = 512
+     - ``7`` to ``8``
+     - killed (checks)
+     - ``tb_tapdet``
+
+M58 and M59 are caught by the blocks of ``tb_tapdet`` that sit exactly on
+the boundary of their test, and M58 also by the all-zero blocks, whose echo
+product and limit are both zero. They fail 285 and 108 of the 8,759 checks
+that the unit vectors held when the rows were drawn. M61 and M62 stop at the
+assertion that compares the bounds with a plain sum of the far region.
+On copies with that assertion taken out, the model checks catch both as well
+(995 and 974 checks fail). The other two products of stage 5 carry no row,
+for the same reason as the four products above.
+
+All 17 rows of the tapdet unit, M58 to M63 and the rows that moved among
+them, ran again on the present RTL in 8 min 42 s at ``JOBS`` = 2, of which
+43 s built and ran ``tb_tapdet`` on the unchanged tree. Each copy built in
+39 to 61 s, and the eqy proof of M52 took 117 s. The other 44 rows ran
+again on the present RTL against their named tests in 49 min 11 s, on a
+machine shared with layout runs, and each kept its result. The table now
+holds 61 rows: 57 are killed, M23 and M52 are proved equivalent, and M32
+and M36 survive with their waivers.
 
 Netlist checks
 --------------

@@ -147,8 +147,8 @@ figures of the requirements and of the design.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | met: 957 cycles with BETA = 0 (871 in the `EXCISION_EN = 0` build, which has no detector); 1,125 to 1,158 over ten channels at reset registers; 1,055 to 1,149 in the worst cases with GAMMA = 0 (every link excising in both passes, a mixed pattern, noise only, both prefixes); 1,196 in the worst cases found with the detector on (GAMMA at reset, 86 cycles of scans) | `make test` (`latency_n64`, `latency_excision`, `latency_worst_n64`, `latency_worst_detect_n64`) |
-| Same, N = 512 | 9,000 cycles | met: 6,907 cycles with BETA = 0 (6,373 in the `EXCISION_EN = 0` build); 7,280 to 7,343 at reset registers; 6,757 to 6,949 in the worst cases with GAMMA = 0; 7,495 in the worst cases found with the detector on (534 cycles of scans) | `make test` (`latency_n512`, `latency_excision`, `latency_worst_n512`, `latency_worst_detect_n512`) |
+| Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | met: 957 cycles with BETA = 0 (871 in the `EXCISION_EN = 0` build, which has no detector); 1,129 to 1,155 over ten channels at reset registers; 1,043 to 1,149 in the worst cases with GAMMA = 0 (every link excising in both passes, a mixed pattern, noise only, both prefixes); 1,196 in the worst cases found with the detector on (GAMMA at reset, 86 cycles of scans) | `make test` (`latency_n64`, `latency_excision`, `latency_worst_n64`, `latency_worst_detect_n64`) |
+| Same, N = 512 | 9,000 cycles | met: 6,907 cycles with BETA = 0 (6,373 in the `EXCISION_EN = 0` build); 7,280 to 7,343 at reset registers; 6,761 to 6,949 in the worst cases with GAMMA = 0; 7,495 in the worst cases found with the detector on (534 cycles of scans) | `make test` (`latency_n512`, `latency_excision`, `latency_worst_n512`, `latency_worst_detect_n512`) |
 | Transform engine latency, first word in to first word out | 2 N/8 + 32 | 33, 53, 86 and 151 cycles at N = 64, 128, 256 and 512 | `make test` (`tb_xform`) |
 | Accuracy, RTL NMSE against the double-precision model, 0 to 30 dB, 5/8/12 taps, N = 64 and 512, 208 channels per point | within 0.5 dB | met: largest difference +0.29 dB at all 42 points | `make accept` |
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.6% (6,213 of 6,240), misses printed | `make accept` |
@@ -167,7 +167,7 @@ figures of the requirements and of the design.
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (reset check) |
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.3% of branches, 71 of 71 cover points | `make coverage` |
-| Planted faults (mutants) | 30, at most two waived | 56 rows, the 30 of the first draw, 12 drawn later from the detector, DETECT state, noise credit and CFG3 lines, 8 drawn per file from the sequencer, neighbour test and power sum lines and 6 from the tests beyond the prefix in tce_tapdet: 52 killed, 2 proved equivalent with eqy (M23, M52), 2 survived and waived (M32, M36) | `make mutants`, `make equiv` |
+| Planted faults (mutants) | 30, at most two waived | 61 rows, the 30 of the first draw, 12 drawn later from the detector, DETECT state, noise credit and CFG3 lines, 8 drawn per file from the sequencer, neighbour test and power sum lines, 5 of the 6 from the tests beyond the prefix in tce_tapdet (M54 left with its line) and 6 from its noise and excess tests: 57 killed, 2 proved equivalent with eqy (M23, M52), 2 survived and waived (M32, M36) | `make mutants`, `make equiv` |
 
 The latency is counted from the input TLAST handshake to the first cycle in
 which header beat 0 is valid, so it includes the output's start after the bank
