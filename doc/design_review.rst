@@ -249,8 +249,8 @@ Model runs
      - Fixed by Q1. Every link runs exactly Niter iterations, so a false
        excision costs at most the pass's own read. The ten channels of
        ``latency_excision`` took 1,039 to 1,072 cycles in ``make test`` before
-       the jammed-tone detector was built, and take 1,125 to 1,158 with it at
-       the reset ``GAMMA``.
+       the jammed-tone detector was built, and take 1,129 to 1,155 with it at
+       the reset ``GAMMA`` and the present tap decision.
      - ``latency_excision``, ``latency_worst_n64``, ``latency_worst_n512``,
        ``latency_n64``
 
@@ -590,8 +590,8 @@ Decision beyond the prefix
 
 Two faults of the decision rules were found by running whole packets through
 the model and the RTL, which agreed beat for beat. The rules were then changed
-(rules 1 to 3 of "Tap statistics and decision" in the interface
-specification), and the changed rules were reviewed by working the rows
+(the tail, echo and head tests of "Tap statistics and decision" in the
+interface specification), and the changed rules were reviewed by working the rows
 below through the model at every size, prefix and precursor window. Rows D1
 and D2 are the faults, D3 to D5 the review's findings on the first version
 of the change, and D6 to D9 weaknesses that the change leaves as they were.
@@ -657,16 +657,16 @@ of the change, and D6 to D9 weaknesses that the change leaves as they were.
        region as well as the head. With 40 equal taps at N = 64, CP = 16
        and 10 dB, 21 of 40 links fell to NOISE_ONLY.
      - low
-     - None, stated as a limit in the interface specification.
-     - no test
+     - Fixed later by the excess test against the far region (D10).
+     - ``long_channel_far``
    * - D7
      - Noise alone with P = CP. At N = 64, CP = 16, about a quarter of the
        links carry no flag, because the interpolation puts correlated noise
        on the taps next to the precursor window. This was so before the
        change.
      - medium
-     - None in this change, listed as a known issue.
-     - no test
+     - Fixed later by the noise test (D11).
+     - ``noise_alone_decision``
    * - D8
      - Tap count against the double-precision model at 40 dB and above
        with P > 0 at N = 512 (5 to 14 of 102 links disagree at 40 to 50
@@ -680,4 +680,152 @@ of the change, and D6 to D9 weaknesses that the change leaves as they were.
        clean or noise.
      - low
      - None. The register text gives the useful range.
+     - no test
+
+Noise alone and channels past 2 CP
+----------------------------------
+
+Two faults remained after the tests beyond the prefix, again found by whole
+packets through the model and the RTL, which agreed beat for beat. The
+decision then gained a far region as its noise floor, a noise test and an
+excess test before the scan, a tail test that needs twice the power inside,
+and a new order (rules 1 to 8 of "Tap statistics and decision" in the
+interface specification). The first version was tried on the model over
+256 to 512 links per case, and the changed rules were then reviewed by a
+reader who had not written them, with the requirements and the
+specification alone. Rows D10 and D11 are the faults, D12 to D14 faults of
+the first version, D15 and D16 the review's findings that were fixed, and
+D17 to D22 weaknesses that are left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D10
+     - 4x4 at 10 and 30 dB, every link a Rayleigh channel of equal taps far
+       past the prefix: 40 taps at N = 64, CP = 16, 32 at CP = 8, 256 at N
+       = 512, CP = 64 on a band map. Only 5 to 14 of 16 links were clamped,
+       and most of the rest fell to NOISE_ONLY at Lmin. Once the channel
+       runs past 2 CP the rest of the inner region holds channel too, so
+       the head test sees no step, and the scan threshold is one of the
+       channel's own taps, so there is no hit.
+     - high
+     - Rule 5 clamps with EXCESS when the power above the far region's
+       floor beyond the prefix reaches half of that inside.
+     - ``long_channel_far``, ``tb_tapdet``, ``make model
+       MODEL_ARGS=--long``
+   * - D11
+     - Noise alone at 200 LSB rms, N = 64 and 512 on the standard maps,
+       both prefixes, P = 0 and CP. 2 to 10 of 16 links were unflagged with
+       a small L or clamped as EXCESS. The ramps and held values across the
+       null bands gather the noise of the edge tones in the taps next to
+       tap 0, so the scan has a hit.
+     - high
+     - Rule 3 gives Lmin with NOISE_ONLY when the taps inside carry at most
+       8 times the floor and the inner and far regions agree.
+     - ``noise_alone_decision``, ``tb_tapdet``, ``make model
+       MODEL_ARGS=--long``
+   * - D12
+     - First version, noise test before the echo test. N = 64, P = CP = 16,
+       a 5-tap channel with an echo at tap 40, which lies in the far
+       region. The echo raised the floor, and 61 of 128 links fell to
+       NOISE_ONLY.
+     - high
+     - The echo test comes before the noise test.
+     - ``long_channel_precursor``
+   * - D13
+     - First version, tail test at the old factor. Noise alone with P = 0
+       at N = 64, CP = 8: the ramps put as much power in the tail as in the
+       8 taps inside, and 11 of 128 links came out EXCESS.
+     - medium
+     - The tail test needs twice the power inside.
+     - ``noise_alone_decision``, ``tb_tapdet``
+   * - D14
+     - First version, noise test on the taps inside alone. 40 equal taps
+       at N = 64, 10 dB: the leakage of so long a channel raises the far
+       region, and 12 of 128 links fell to NOISE_ONLY.
+     - medium
+     - The noise test also needs the inner region to be no more than 2.5
+       times the far region.
+     - ``long_channel_far``
+   * - D15
+     - Review. A main tap at 0 and a 5-tap cluster of the same power at
+       taps 46 to 50 (N = 64), or a 16-tap cluster at 96 to 111 (N = 128).
+       The cluster lies in the far region and raises the floor, so rule 3
+       took 21 of the 63 links with more power past the prefix than inside
+       for noise at N = 64, and 22 of 31 at N = 128 and 0 dB, where the
+       rules before the change had clamped 10.
+     - high
+     - The noise test also needs the far region to be no more than twice
+       the inner region, and rule 5 clamps when Snoise > Sin outright. On
+       the model at N = 64 and 30 dB, 160 of the 167 links (of 256) with
+       more power past the prefix than inside are then clamped, and none
+       falls to NOISE_ONLY.
+     - ``tb_tapdet`` (both conditions, tie and one step either side)
+   * - D16
+     - Review. The register text said that ``LONG_RATIO`` = 0 disables
+       rules 2 and 3, which after the renumbering named the noise test.
+     - low
+     - The text names the echo and head tests.
+     - no test
+   * - D17
+     - On the standard tone maps a weak link falls to NOISE_ONLY at Lmin:
+       at 4x4 with four symbols, 36% to 77% of the links of
+       the 5- to 12-tap profiles at 0 dB, 4% to 32% at 5 dB and up to 11%
+       at 10 dB. The noise alone of D11
+       looks the same to every rule, because the held values of a wide
+       null band carry the noise of one edge tone into the taps next to
+       tap 0.
+     - medium
+     - None. Stated as a limit in the interface specification and listed
+       as a known issue.
+     - ``make model MODEL_ARGS=--long``
+   * - D18
+     - A channel that lies wholly in the precursor window (P = 4, 3 taps
+       at d = -3, every tone used) is flagged NOISE_ONLY with L = Lmin on
+       63 of 64 links, although the window keeps it, because the scan looks
+       at taps 0 to CP - 1. The rules before the change did the same.
+     - medium
+     - None, listed as a known issue.
+     - no test
+   * - D19
+     - A strong precursor wrapped to the end of the response with P = 0 (a
+       fixed tap at 63 about as strong as the main tap at 0, N = 64): the
+       tap in the tail sets Emax above every E3, so the scan has no hit,
+       and links where it carries less than the taps inside fall to
+       NOISE_ONLY (50 of 256 links of the model at +0.5 dB, and 31 of 32
+       with the rules before the change).
+     - medium
+     - None, listed as a known issue. A precursor window covers such a
+       tap.
+     - no test
+   * - D20
+     - A single path at taps CP - 3 to CP - 1 makes the hit CP, so the link
+       is flagged LONG at L = CP although the channel fits the prefix (32
+       of 32 links for a path at tap 13, N = 64). The rules before the
+       change did the same.
+     - low
+     - None. A channel that reaches the prefix edge cannot be told from one
+       that runs past it.
+     - no test
+   * - D21
+     - Noise alone with very few known tones (one tone, or 16 contiguous
+       tones at N = 64) is not flagged: the interpolation makes the whole
+       response one smooth ramp. With every 16th tone used, half of the
+       links of a clean 5-tap channel are LONG. The rules before the change
+       were no better.
+     - low
+     - None.
+     - no test
+   * - D22
+     - A channel that fills most of the symbol, so that the far region
+       holds channel too, is flagged NOISE_ONLY (40 equal taps at N = 64
+       with P = CP = 16: 255 of 256 links on the model).
+     - low
+     - None. Stated as a limit in the interface specification.
      - no test

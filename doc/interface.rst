@@ -1157,8 +1157,11 @@ can stand out as an echo in Omega'.
 
 The rules have limits that software should know. On the standard tone maps
 a link whose channel is weak against the noise falls to Lmin with
-NOISE_ONLY, as noise alone does (``make model MODEL_ARGS=--long`` gives the
-share per profile and SNR). A channel that fills most of the symbol, so that
+NOISE_ONLY, as noise alone does. At 4x4, four symbols and reset registers,
+that is 36% to 77% of the links of the 5- to 12-tap profiles at 0 dB, 4% to
+32% at 5 dB and up to 11% at 10 dB, with the SNR summed over the streams
+against the noise per receive tone (``make model MODEL_ARGS="--long
+--channels 160"``). A channel that fills most of the symbol, so that
 the far region holds channel as well, is flagged NOISE_ONLY too, and so is a
 channel more than about 2.5 CP taps long with P = CP. A channel that lies
 wholly in the precursor window has no hit and is flagged NOISE_ONLY,

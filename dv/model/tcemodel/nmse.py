@@ -446,11 +446,14 @@ def noise_alone_table(packets, seed):
     print()
 
 
-SHARES = ("flagged", "NOISE_ONLY", "LONG", "EXCESS")
+SHARES = ("flagged", "NOISE_ONLY", "LONG", "EXCESS", "clamped")
 
 
-def decision_point(cfg, packets, key, channel, snr):
-    """Flag shares, mean tap count and NMSE over the links of seeded 4x4 packets, per mode."""
+def decision_point(cfg, packets, key, channel, snr, rms=64.0):
+    """Flag shares, mean tap count and NMSE over the links of seeded 4x4 packets, per mode.
+
+    Without a channel every sample is Gaussian noise of `rms` in I and in Q.
+    """
     used = cfg.used()
     figures = {mode: dict(links=0, taps=0, error=0.0, power=0.0, **dict.fromkeys(SHARES, 0))
                for mode in ("double", "fixed")}
@@ -458,7 +461,7 @@ def decision_point(cfg, packets, key, channel, snr):
         rng = np.random.default_rng([*key, index])
         cfg.training = stim.random_training(rng)
         if channel is None:
-            yi, yq, erase = stim.noise_only(rng, cfg)
+            yi, yq, erase = stim.noise_only(rng, cfg, rms)
         else:
             yi, yq, erase, truth = stim.receive(rng, cfg, channel(rng, cfg.size), snr, 8.0)
             truth = truth.reshape(16, cfg.size)[:, used]
@@ -469,9 +472,12 @@ def decision_point(cfg, packets, key, channel, snr):
                 figure["links"] += 1
                 figure["taps"] += link["taps"]
                 figure["flagged"] += int(flags != 0)
-                figure["NOISE_ONLY"] += int(bool(flags & fixed.FLAG_NOISE_ONLY))
+                figure["NOISE_ONLY"] += int(bool(flags & fixed.FLAG_NOISE_ONLY)
+                                            and link["taps"] == cfg.lmin)
                 figure["LONG"] += int(bool(flags & fixed.FLAG_LONG) and link["taps"] == cfg.cp)
                 figure["EXCESS"] += int(bool(flags & fixed.FLAG_EXCESS))
+                figure["clamped"] += int(bool(flags & (fixed.FLAG_LONG | fixed.FLAG_EXCESS))
+                                         and link["taps"] == cfg.cp)
             if channel is None:
                 continue
             if mode == "double":
@@ -492,9 +498,9 @@ def cells(figures, names):
     return [figures[mode][name] for mode in ("double", "fixed") for name in names]
 
 
-def decision_config(n_log, cp_eighth, precursor=0):
+def decision_config(n_log, cp_eighth, precursor=0, used=None):
     cfg = algo.Config(n_log=n_log, cp_eighth=cp_eighth, precursor=precursor)
-    cfg.tone_map = stim.map_words(stim.standard_used(n_log))
+    cfg.tone_map = stim.map_words(stim.standard_used(n_log) if used is None else used)
     return cfg
 
 
@@ -504,32 +510,45 @@ def rayleigh(delays, powers=None):
 
 def long_channel_table(packets, seed):
     """Links flagged on channels longer than the prefix, both arithmetic modes."""
-    print("Channels longer than the prefix: 4x4, four symbols, standard map, registers at reset,")
-    print("%d packets (%d links) per point; LONG: links flagged LONG with L = CP, flagged: links"
-          % (packets, 16 * packets))
-    print("with any flag, both in percent; L: mean tap count")
-    print("%5s %4s %4s %-24s %4s | %6s %7s %6s | %6s %7s %6s" % (
-        "N", "CP", "P", "channel", "SNR", "LONG", "flagged", "L", "LONG", "flagged", "L"))
-    print("%45s | %-21s | %s" % ("", "double", "bit-accurate"))
+    print("Channels longer than the prefix: 4x4, four symbols, registers at reset, %d packets"
+          % packets)
+    print("(%d links) per point; LONG: links flagged LONG with L = CP, clamped: links flagged LONG"
+          % (16 * packets))
+    print("or EXCESS with L = CP, flagged: links with any flag, all in percent; L: mean tap count")
+    print("%5s %4s %4s %-8s %-24s %4s | %6s %7s %7s %6s | %6s %7s %7s %6s" % (
+        "N", "CP", "P", "map", "channel", "SNR", "LONG", "clamped", "flagged", "L",
+        "LONG", "clamped", "flagged", "L"))
+    print("%54s | %-29s | %s" % ("", "double", "bit-accurate"))
     fixed_power = ("1, 0.2, 0.25 @ 0, 10, 20",
                    lambda rng, size: stim.channel_taps(rng, 4, 4, 1, size, equal=True,
                                                        extra=[(10, 0.2 ** 0.5), (20, 0.5)]))
+    both = (10.0, 30.0)
     points = []
     for n_log, cp in ((0, 16), (0, 8), (3, 128)):
         equal = 3 * cp // 2
         late = [0, 1, 2, 3] + list(range(cp + 4, cp + 8))
         for precursor in (0, cp) if n_log == 0 else (0,):
-            points.append((n_log, cp, precursor, "%d equal @ 0-%d" % (equal, equal - 1),
-                           rayleigh(range(equal))))
-            points.append((n_log, cp, precursor, "4 + 4 @ 0-3, %d-%d" % (cp + 4, cp + 7),
-                           rayleigh(late, [2] * 4 + [1] * 4)))
-    points.append((0, 16, 0, *fixed_power))
-    for number, (n_log, cp, precursor, label, channel) in enumerate(points):
-        cfg = decision_config(n_log, cp == 8 << n_log, precursor)
-        for snr in (10.0, 30.0):
+            points.append((n_log, cp, precursor, None, "%d equal @ 0-%d" % (equal, equal - 1),
+                           rayleigh(range(equal)), both))
+            points.append((n_log, cp, precursor, None, "4 + 4 @ 0-3, %d-%d" % (cp + 4, cp + 7),
+                           rayleigh(late, [2] * 4 + [1] * 4), both))
+    points.append((0, 16, 0, None, *fixed_power, both))
+
+    # channels that fill much of the symbol
+    for n_log, cp, used, taps, snrs in ((0, 16, None, 40, both), (0, 8, None, 32, both),
+                                        (3, 64, "band", 256, both), (3, 128, "band", 320, (10.0,))):
+        points.append((n_log, cp, 0, used, "%d equal @ 0-%d" % (taps, taps - 1),
+                       rayleigh(range(taps)), snrs))
+
+    row = "%5d %4d %4d %-8s %-24s %4g | %6.1f %7.1f %7.1f %6.2f | %6.1f %7.1f %7.1f %6.2f"
+    for number, (n_log, cp, precursor, used, label, channel, snrs) in enumerate(points):
+        tones = band_map(64 << n_log, 6, 250) if used == "band" else None
+        cfg = decision_config(n_log, cp == 8 << n_log, precursor, tones)
+        for snr in snrs:
             figures = decision_point(cfg, packets, [seed, 90, number, int(snr)], channel, snr)
-            print("%5d %4d %4d %-24s %4g | %6.1f %7.1f %6.2f | %6.1f %7.1f %6.2f" % (
-                cfg.size, cp, precursor, label, snr, *cells(figures, ("LONG", "flagged", "taps"))))
+            print(row % (cfg.size, cp, precursor, used or "standard", label, snr,
+                         *cells(figures, ("LONG", "clamped", "flagged", "taps"))))
+    print("  band: tones 6 to 250 and 262 to 506 used; equal: Rayleigh taps of equal mean power")
     print()
 
 
@@ -537,9 +556,9 @@ def short_channel_table(packets, seed):
     """Flags, tap count and NMSE on clean short channels and on noise alone."""
     print("Clean short channels: 4x4, four symbols, standard map, registers at reset, %d packets"
           % packets)
-    print("(%d links) per point; links flagged NOISE_ONLY, LONG and EXCESS in percent, mean L and"
+    print("(%d links) per point; links flagged NOISE_ONLY with L = Lmin, LONG with L = CP and EXCESS"
           % (16 * packets))
-    print("NMSE in dB")
+    print("in percent, mean L and NMSE in dB")
     print("%5s %4s %4s %4s | %5s %5s %5s %6s %7s | %5s %5s %5s %6s %7s" % (
         "N", "CP", "taps", "SNR", "NOISE", "LONG", "EXC", "L", "NMSE",
         "NOISE", "LONG", "EXC", "L", "NMSE"))
@@ -550,7 +569,7 @@ def short_channel_table(packets, seed):
         for cp_eighth in (False, True):
             cfg = decision_config(n_log, cp_eighth)
             for taps in PROFILE_TAPS:
-                for snr in (10.0, 20.0, 30.0):
+                for snr in (0.0, 5.0, 10.0, 20.0, 30.0):
                     key = [seed, 91, n_log, cp_eighth, taps, int(snr)]
                     channel = lambda rng, size, taps=taps: stim.channel_taps(rng, 4, 4, taps, size)
                     figures = decision_point(cfg, packets, key, channel, snr)
@@ -562,6 +581,33 @@ def short_channel_table(packets, seed):
             print(row % (cfg.size, cfg.cp, "-", "-", *cells(figures, names)))
     print("  rows without taps or SNR: Gaussian noise alone at 64 LSB rms in I and in Q")
     print("  a link carries one flag at most, so the rest of the links carry none")
+    print()
+
+
+def noise_decision_table(packets, seed):
+    """Tap decision on noise alone at 200 LSB rms, both prefixes and precursor windows."""
+    print("Noise alone: Gaussian noise at 200 LSB rms in I and in Q on every sample, 4x4, four")
+    print("symbols, standard map, registers at reset but P, %d packets (%d links) per point;"
+          % (packets, 16 * packets))
+    print("NOISE: links flagged NOISE_ONLY with L = Lmin, other: every other outcome, of which LONG")
+    print("or EXCESS with L = CP (clamped) and no flag (none), all in percent")
+    print("%5s %4s %4s | %6s %6s %7s %6s | %6s %6s %7s %6s" % (
+        "N", "CP", "P", "NOISE", "other", "clamped", "none", "NOISE", "other", "clamped", "none"))
+    print("%15s | %-28s | %s" % ("", "double", "bit-accurate"))
+    for n_log in (0, 3):
+        for cp_eighth in (False, True):
+            cp = (8 if cp_eighth else 16) << n_log
+            for precursor in (0, cp):
+                cfg = decision_config(n_log, cp_eighth, precursor)
+                key = [seed, 95, n_log, cp_eighth, precursor]
+                figures = decision_point(cfg, packets, key, None, None, 200.0)
+                row = []
+                for mode in ("double", "fixed"):
+                    figure = figures[mode]
+                    row += [figure["NOISE_ONLY"], 100.0 - figure["NOISE_ONLY"], figure["clamped"],
+                            100.0 - figure["flagged"]]
+                print("%5d %4d %4d | %6.1f %6.1f %7.1f %6.1f | %6.1f %6.1f %7.1f %6.1f" % (
+                    cfg.size, cp, precursor, *row))
     print()
 
 
@@ -650,6 +696,7 @@ def main(argv=None):
         packets = max(1, -(-args.channels // 16))
         long_channel_table(packets, args.seed)
         short_channel_table(packets, args.seed)
+        noise_decision_table(packets, args.seed)
         return 0
     if args.offset:
         packets = max(1, -(-args.channels // 16))

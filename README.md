@@ -44,7 +44,8 @@ SystemVerilog for one 320 MHz clock on ASAP7.
   are interpolated like erased ones. The header counts them per antenna.
 - Low-confidence flags (NOISE_ONLY, LONG, EXCESS, NO_TONES), a precursor
   window for timing offsets, tests for channels that run past the prefix,
-  for echoes beyond it and for early taps, saturation and
+  for echoes beyond it, for early taps and for noise alone against a noise
+  floor taken far from tap 0, saturation and
   erasure counts.
 - Malformed training aborts with a cause code and no partial estimate, with
   no recovery time. A packet with both banks full is dropped with NO_BANK.
@@ -508,18 +509,28 @@ or check not yet built, or a known weakness, with its reason.
 - On clean channels at N = 512 and 0 to 10 dB, 0.73 to 0.87 tones per link
   are excised at the reset `BETA` (`make accept`), because noise alone
   trips the threshold there, and each excision costs the link a restart.
-- Noise alone does not always fall to Lmin with a flag. With P = CP about
-  a quarter of the links at N = 64 and more at N = 512 carry no flag, and
-  with P = 0 11% to 27% end as EXCESS with L = CP (`make model
-  MODEL_ARGS=--long` for P = 0), because the interpolation leaves correlated
-  noise on the taps next to tap 0 and the precursor window (Design review,
-  D7).
-- A channel more than about 2.5 CP long defeats the head test and is
-  mostly flagged NOISE_ONLY with L = Lmin rather than LONG with L = CP, and
-  a late cluster of a few per cent of a channel's power passes it at low
-  SNR (1% of links at N = 64, 10 dB, `make model MODEL_ARGS=--long`),
-  because both leave the head little above the rest of the inner region
-  (Design review, D6).
+- On the standard tone maps a weak link falls to NOISE_ONLY with L = Lmin,
+  as noise alone does: 36% to 77% of the links of the 5- to 12-tap profiles
+  at 0 dB, 4% to 32% at 5 dB and up to 11% at 10 dB (`make model
+  MODEL_ARGS="--long --channels 160"`). The held values and ramps across a
+  wide null band carry the noise of its edge tones into the taps next to
+  tap 0, so noise alone looks like a channel of that strength (Design
+  review, D17).
+- A channel that fills most of the symbol, so that the far region holds
+  channel too, is flagged NOISE_ONLY with L = Lmin (40 equal taps at N = 64
+  with P = CP). With P = 0, 1% of the links of 40 equal taps at N = 64 and
+  10 dB stay unclamped, and a late cluster of a few per cent of the power
+  passes every rule on up to 2% of links at 10 dB (`make model
+  MODEL_ARGS="--long --channels 400"`), because their power past the prefix stands too
+  little above the floor (Design review, D22).
+- A strong tap wrapped to the end of the response with P = 0, about as
+  strong as the main tap, sets Emax above every E3, so links where it
+  carries less than the taps inside fall to NOISE_ONLY (Design review,
+  D19). A precursor window covers such a tap.
+- A single path at taps CP - 3 to CP - 1 makes the hit CP, so the link is
+  flagged LONG with L = CP although the channel fits the prefix, and noise
+  alone with very few known tones (one tone, or 16 contiguous tones at N =
+  64) is not flagged (Design review, D20 and D21).
 - At N = 64 with CP = N/8, clean 8- and 12-tap profiles are mostly flagged
   LONG at 20 and 30 dB (70% and 99% at 30 dB, `make model
   MODEL_ARGS=--long`), because their taps or the interpolation leakage run
