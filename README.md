@@ -96,10 +96,10 @@ Other targets:
 
 CI aims at half an hour and must end well within 120 minutes on two cores.
 The last full run of `.ci/run`, in a fresh clone with an empty HOME, ran 58
-formal runs (57 proofs and the bounded engine run), 56 mutant rows (52
-killed, M23 and M52 proved equivalent, M32 and M36 waived) and 273 test runs
-(273 passed, 0 failed), with 99.9% of lines, 99.3% of branches and 71 of 71
-cover points, in 22 min 0 s at `JOBS=2`. The machine was routing a layout
+formal runs (57 proofs and the bounded engine run), 61 mutant rows (57
+killed, M23 and M52 proved equivalent, M32 and M36 waived) and 277 test runs
+(277 passed, 0 failed), with 99.8% of lines, 99.3% of branches and 71 of 71
+cover points, in 34 min 45 s at `JOBS=2`. The machine was routing a layout
 and synthesizing the whole block on its eight cores at the same time, and
 the step times were not recorded. The table gives the step times of an earlier run, which
 had 30 mutant rows and 223 test runs and took 14 min 43 s beside two layout
@@ -161,13 +161,13 @@ figures of the requirements and of the design.
 | Tapdet noise queue: at most 9 inverse blocks wait for their noise result, held by the sequencer's noise credit, every size and build | proved, unbounded | pass, 3 to 4 s in each of the three builds | `make formal` (`tce_seq_credit`) |
 | Largest count of inverse blocks waiting for their noise result in simulation, limit 9 | at most 9 | 4 (4x4, N = 64), 1 at N = 512 | `make test` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
-| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 836,824 cells, 51 macros, worst setup slack +981.3 ps before placement, from the PROCESS bank select to the near GAMMA product of the detector's neighbour test | `make synth` |
+| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 857,054 cells, 51 macros, worst setup slack +1,001.7 ps before placement, from the PROCESS bank select to the near GAMMA product of the detector's neighbour test | `make synth` |
 | Layout of every run of the plan, ASAP7, 320 MHz, setup at WC and hold at BC | no negative slack, no router DRC violation, every net routed | 21 of 24 runs at the current flow settings, all clean, worst setup +155.0 ps (`tce_layout_near`) and worst hold +4.6 ps (`tce_layout_sdf`), table in the Layout section. The other 3 routed clean only with the earlier port reference (known issues) | `make pnr UNIT=...` |
 | Paths between units on the whole-block netlist, slow corner, no wires | on every path one half within 625 ps (30% of the period less 10% for the wire) | met: 0 of 15,190 driver and loader pairs fail, 3,295 untimed (unused inputs and constant bits); closest `o_pkt_done` into `tce_csr`, 989.3 and 618.4 ps | `make boundary` |
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 222,518 cells, of which the detector 144,281 (94,351 and its neighbour test 49,930), worst setup slack +201.6 ps before placement, from the PROCESS bank select to the near GAMMA product | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (reset check) |
-| Line and branch coverage of the RTL, with exclusions | 90% | 99.9% of lines and 99.3% of branches, 71 of 71 cover points | `make coverage` |
+| Line and branch coverage of the RTL, with exclusions | 90% | 99.8% of lines and 99.3% of branches, 71 of 71 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 61 rows, the 30 of the first draw, 12 drawn later from the detector, DETECT state, noise credit and CFG3 lines, 8 drawn per file from the sequencer, neighbour test and power sum lines, 5 of the 6 from the tests beyond the prefix in tce_tapdet (M54 left with its line) and 6 from its noise and excess tests: 57 killed, 2 proved equivalent with eqy (M23, M52), 2 survived and waived (M32, M36) | `make mutants`, `make equiv` |
 
 The latency is counted from the input TLAST handshake to the first cycle in
@@ -191,7 +191,7 @@ estimate before placement, with no wires and no clock tree.
 
 ## Layout
 
-The whole block synthesizes to 836,824 cells (`make synth`), far more than
+The whole block synthesizes to 857,054 cells (`make synth`), far more than
 one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
 most of a run's memory, from 1.2 GB for 546 cells to 14.9 GB for 38,889
 in the runs below (0.3 to 0.6 GB per 1,000 cells in those of 13,000 cells
@@ -238,7 +238,7 @@ of the RAM clock pins.
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
 | tce_refill | 107,514 | `tce_layout_interp` 17,862, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register, and output lanes 1 to 6 of the interpolating feed's neighbour selection and ramp arithmetic |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_layout_cross` 9,800, `tce_xform_reorder` 13,217 and 8 macros, `tce_layout_xform` 15,171 | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and output lanes 0 to 6 of the cross-lane butterfly |
-| tce_tapdet | 69,541 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 37,033 | tap lanes 0 to 5 (their squares, pair sums, inner-region sums and maxima and three-tap energies) |
+| tce_tapdet | 69,541 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 49,628 | tap lanes 0 to 5 (their squares, pair sums, inner-region sums and maxima and three-tap energies) |
 | tce_seq | 26,253 | `tce_seq` | nothing |
 | tce_out | 19,406 | `tce_out` | nothing |
 | tce_csr | 37,708 | `tce_csr` | nothing |
@@ -326,7 +326,7 @@ first table holds the runs routed with the current `syn/config.mk` and
 spaced for the clock buffers since revision c8108d4). Each run laid out
 the present RTL of its modules, apart from one assertion of `tce_mem` and
 one comment added since, which synthesis does not see. `tce_layout_tapdet`
-holds the tests beyond the prefix of the tap decision. The second table keeps the figures of the runs that routed
+holds the present tap decision, with its far region and noise and excess tests. The second table keeps the figures of the runs that routed
 clean before revision c8108d4 and have not been repeated since.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
@@ -341,7 +341,7 @@ clean before revision c8108d4 and have not been repeated since.
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 994.2 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.0 GB | 38 min |
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1244.0 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.3 GB | 35 min |
 | `tce_xform_reorder` | 13,217 and 8 macros | 3,996 | 26.3% | 841.4 / 0.0 | 15.7 / 0.0 | 0 | 0 | 7.9 GB | 71 min |
-| `tce_layout_tapdet` | 37,033 | 4,980 | 30.8% | 611.3 / 0.0 | 22.6 / 0.0 | 0 | 0 | 11.1 GB | 73 min |
+| `tce_layout_tapdet` | 49,628 | 6,503 | 30.6% | 454.2 / 0.0 | 27.4 / 0.0 | 0 | 0 | 14.7 GB | 155 min |
 | `tce_seq` | 26,253 | 3,610 | 32.2% | 434.7 / 0.0 | 48.3 / 0.0 | 0 | 0 | 9.5 GB | 71 min |
 | `tce_layout_refill` | 24,141 | 3,475 | 31.1% | 762.0 / 0.0 | 26.9 / 0.0 | 0 | 0 | 8.0 GB | 55 min |
 | `tce_layout_near` | 28,708 | 3,995 | 30.9% | 155.0 / 0.0 | 29.7 / 0.0 | 0 | 0 | 9.4 GB | 62 min |
@@ -472,7 +472,7 @@ or check not yet built, or a known weakness, with its reason.
   reports, and `make boundary` bounds such paths at synthesis only.
 - The jammed-tone detector takes 144,281 of the 222,518 cells of
   `tce_ingest` (`make synth UNIT=tce_ingest`), about a sixth of the whole
-  block's 836,824 (`make synth`), mostly in the 64 squares and
+  block's 857,054 (`make synth`), mostly in the 64 squares and
   the per-tone products of its scan front end, because the scans take one
   raw read of all four planes per cycle (Tundra-CE design, "Jammed-tone
   detector").
@@ -516,6 +516,12 @@ or check not yet built, or a known weakness, with its reason.
   wide null band carry the noise of its edge tones into the taps next to
   tap 0, so noise alone looks like a channel of that strength (Design
   review, D17).
+- Noise alone is not flagged on every link in every configuration: at N =
+  64 with CP = N/8 and P = 0, 2 of 400 links of noise at 200 LSB rms come
+  out EXCESS with L = CP (`make model MODEL_ARGS="--long --channels 400"`),
+  because the held values of the guard band can put more power in the tail
+  than twice the 8 taps inside. The top-level case `noise_alone_decision`
+  passes with its seed.
 - A channel that fills most of the symbol, so that the far region holds
   channel too, is flagged NOISE_ONLY with L = Lmin (40 equal taps at N = 64
   with P = CP). With P = 0, 1% of the links of 40 equal taps at N = 64 and
