@@ -1081,30 +1081,39 @@ The inverse transform gives taps h[t] at exponent e_h. The tap power is
 - P) with ``|Omega|`` = N - P - CP taps. Three parts of it serve the tests
 beyond the prefix. The head is [CP, 2 CP), the CP taps that follow the
 prefix. The inner region Omega' = [CP, N - P - N/16) is Omega less its last
-N/16 taps (the tail), with ``|Omega'|`` = N - P - CP - N/16 taps. The far
-region Phi = [N - P - 5N/16, N - P - N/16) is the last N/4 taps of Omega'.
-All three lie inside Omega for every N, CP and P.
+N/16 taps (the tail), with ``|Omega'|`` = N - P - CP - N/16 taps. Two fixed
+regions of N/4 taps each give the noise floor: the middle region [7N/16,
+11N/16) and the late region [11N/16, 15N/16). They do not move with P, and
+either may hold precursor taps. The first and the last N/16 taps, [0, N/16)
+and [N - N/16, N), are the two sides of tap 0.
 
 * Emax is the largest p over Omega, Snoise the sum of p over Omega and Sin the
   sum of p over the other taps.
-* Shead is the sum of p over the head, Sinner the sum of p over Omega', Xmax
-  the largest p over Omega' and Sfar the sum of p over Phi.
+* Shead is the sum of p over the head, Sinner the sum of p over Omega' and
+  Xmax the largest p over Omega'.
+* S2 and S1 are the sums of p over the middle and the late region. The floor
+  Sfar is S1 when ``S1 <= 4 S2`` and S2 otherwise.
+* Sfirst and Slast are the sums of p over the first and the last N/16 taps.
 * ``E3(i) = p[i-3] + p[i-2] + p[i-1]`` for i = 3 to CP. The hit is the
   largest i with E3(i) > 3 Emax. There may be none.
 
-The decision takes the first rule that applies:
+The inner region is flat when ``2 Sinner * N/4 <= 5 |Omega'| * Sfar``, that
+is, when its mean tap power is at most 2.5 times that of the floor. The
+decision takes the first rule that applies:
 
 1. ``Snoise - Sinner > 2 Sin``: L = CP, flag EXCESS.
 2. ``LONG_RATIO`` is not zero and
    ``Xmax * (|Omega'| - 1) > LONG_RATIO * (Sinner - Xmax)``: L = CP, flag
    LONG.
-3. ``Sin * N/4 <= 8 (CP + P) * Sfar``,
-   ``2 Sinner * N/4 <= 5 |Omega'| * Sfar`` and
-   ``Sfar * |Omega'| <= 2 Sinner * N/4``: L = Lmin, flag NOISE_ONLY.
+3. The inner region is flat, ``Sin * N/4 <= 8 (CP + P) * Sfar``,
+   ``Sfar * |Omega'| <= 3 Sinner * N/4`` and ``Sfirst <= Slast + 2 Sfar``:
+   L = Lmin, flag NOISE_ONLY.
 4. ``LONG_RATIO`` is not zero and
    ``Shead * (|Omega'| + 2 CP) > 3 CP * Sinner``: L = CP, flag LONG.
-5. ``2 (Snoise * N/4 - |Omega| * Sfar) > Sin * N/4 - (CP + P) * Sfar`` or
-   ``Snoise > Sin``: L = CP, flag EXCESS.
+5. The inner region is not flat and
+   ``4 (Sinner * N/4 - |Omega'| * Sfar) > Sin * N/4 - (CP + P) * Sfar``, or
+   ``2 ((Snoise - Sinner) * N/4 - N/16 * Sfar) > Sin * N/4 - (CP + P) *
+   Sfar``: L = CP, flag EXCESS.
 6. No hit: L = Lmin, flag NOISE_ONLY.
 7. The hit is CP: L = CP, flag LONG.
 8. Otherwise L = max(hit, Lmin), no flag.
@@ -1117,26 +1126,37 @@ window allows, because they land in the tail. It needs twice the power of
 the taps inside, so that the interpolation leakage described below cannot
 trip it on noise alone.
 
-Rules 3 and 5 take the far region as the noise floor. A channel of up to
-about half the symbol leaves it to noise and leakage, and it lies clear of
-the taps next to tap 0 on either side. Rule 3 finds a link with no channel.
-Its taps inside carry at most 8 times the mean tap power of the far region,
-and the means of the inner and the far region agree within a factor of 2.5
-one way and 2 the other, so that a cluster of channel taps in the far region
-cannot pass for the floor. Rule 5 finds a channel that runs on past the
-prefix. Above the noise floor it puts at least half as much power beyond the
-prefix as inside, or it puts more power beyond the prefix than inside
-outright. The second test would trip on noise alone, because Omega holds
-more taps than the taps inside, but rule 3 takes noise alone first.
+The floor comes from the two fixed regions because a channel longer than
+the prefix can reach deep into Omega. A channel of up to 5N/8 taps leaves
+the late region to noise, and a channel that starts in a wide precursor
+window, or a late cluster of taps, leaves the middle region to noise. When
+the late region holds more than four times the power of the middle region,
+the middle region is taken. The factor is wide because at N = 64 each region
+has only 16 taps, and the late region also picks up some of the leakage
+next to tap 0.
 
-The two factors of rule 3 are set by the interpolation across null tones.
+Rule 3 finds a link with no channel, and it has four parts. The inner and
+the floor means must agree within a factor of 2.5 one way and 3 the other,
+so that channel taps in Omega' or in the floor regions cannot pass for
+noise. The taps inside must carry at most 8 times the mean tap power of the
+floor. Last, the first N/16 taps must hold no more power than the last N/16
+taps plus twice the floor. This part tells a weak channel from noise alone.
 With noise alone, the ramps and held values across a wide band of unknown
 tones turn the noise of the known tones at its edges into power that gathers
-in the taps next to tap 0, on both sides. On the standard tone maps that
-power reaches several times the mean tap power inside the prefix, and it
-spreads a little into the inner region, so noise alone would otherwise have
-a hit near tap 0. A link whose channel power inside the prefix is of the
-same order is flagged NOISE_ONLY as well (see the limits below).
+in the taps next to tap 0, on both sides and in equal measure, and on the
+standard tone maps that power reaches several times the floor. A channel
+puts its power after tap 0 only. At 0 dB on the standard maps, the first
+N/16 taps of a 5- to 12-tap channel exceed the last N/16 by a median of
+about 10 times the mean floor tap power per tap, against less than 1 for
+noise alone.
+
+Rule 5 finds a channel that runs on past the prefix. Either the inner
+region is not flat and its power above the floor is at least a quarter of
+the power above the floor inside, or the tail holds at least half as much
+power above the floor as the taps inside. The first test leaves out the
+tail, whose power is mostly the leakage next to tap 0, and the second,
+which needs far more power there, catches a path just before tap 0 (or
+before the precursor window) that rule 1 lets through.
 
 Rules 2 and 4 find channels longer than the prefix that rule 5 can miss,
 because their late taps hold only part of the power. Rule 2 finds a single
@@ -1155,33 +1175,72 @@ clean 5-tap channel. Those taps still count in Emax, Snoise and the noise of
 the link. Rule 1 comes before rule 2, because the leakage next to early taps
 can stand out as an echo in Omega'.
 
-The rules have limits that software should know. On the standard tone maps
-a link whose channel is weak against the noise falls to Lmin with
-NOISE_ONLY, as noise alone does. At 4x4, four symbols and reset registers,
-that is 36% to 77% of the links of the 5- to 12-tap profiles at 0 dB, 4% to
-32% at 5 dB and up to 11% at 10 dB, with the SNR summed over the streams
-against the noise per receive tone (``make model MODEL_ARGS="--long
---channels 160"``). A channel that fills most of the symbol, so that
-the far region holds channel as well, is flagged NOISE_ONLY too, and so is a
-channel more than about 2.5 CP taps long with P = CP. A channel that lies
-wholly in the precursor window has no hit and is flagged NOISE_ONLY,
-although the window keeps it. A channel whose late taps hold only a few per
-cent of its power can pass every rule at low SNR.
+The rules have limits that software should know. The figures below are
+those of ``make model MODEL_ARGS="--long --channels 160"`` at 4x4, with four
+training symbols and the registers at reset apart from P, and with the SNR
+taken as the signal summed over the streams against the noise per receive
+tone.
+
+A Rayleigh link in a deep fade can fall to Lmin with NOISE_ONLY, because
+its first N/16 taps then stand no higher above the last N/16 than those of
+noise alone. On the standard tone maps that is 13% to 37% of the links of
+the 5- to 12-tap profiles at 0 dB, up to 10% at 5 dB and up to 1.2% at 10
+dB, at every N and both prefixes, with P = 0 or CP. With every tap at its
+mean power and a random phase, at most 3.8% of the links fall to NOISE_ONLY
+at 0 dB and none at 5 dB (N = 64 and 512, CP = N/4). Noise alone at 200 LSB
+rms in I and in Q falls to NOISE_ONLY on every link at N = 512, with both
+prefixes and P = 0 or CP. At N = 64 it does on at least 398 of 400 links
+per configuration, and the rest are clamped at L = CP (``make model
+MODEL_ARGS="--long --channels 400"``). Noise alone can also exceed the
+allowance of twice the floor for the first N/16 taps, so that rule 3 does
+not apply and the link may end unflagged at the scan's L.
+
+A channel that reaches into the late region leaves neither floor region to
+noise. With P = 0 and 48 equal taps at N = 64 and CP = 16, about half of the
+links are clamped and most of the rest fall to NOISE_ONLY, and 56 equal taps
+fall to NOISE_ONLY on 99% of the links. At N = 512 on a band map (tones 6 to
+250 and 262 to 506 used, CP = 128), 384 equal taps are clamped on 45% to 74%
+of the links and fall to NOISE_ONLY on the rest, and 448 equal taps fall to
+NOISE_ONLY on every link. A channel whose taps past the prefix hold a third
+of its power (4 taps at 0 to 3 and 4 at 20 to 23, N = 64, CP = 16) passes
+every rule on 1% to 2% of the links at 10 dB. A late cluster as strong as
+the main tap (5 taps at 46 to 50 with N = 64, or 16 taps at 96 to 111
+with N = 128) is clamped on 95% to 97% of the links at 30 dB, but at 0 dB
+68% to 78% of the links fall to NOISE_ONLY.
+
+A strong tap wrapped to the end of the response with P = 0 lies in the
+tail. When it is about as strong as the main tap it sets Emax above every
+E3, so the scan has no hit, and unless the tail holds more than half as
+much power above the floor as the taps inside, the link falls to
+NOISE_ONLY. With two Rayleigh taps of equal mean power at taps -1 and 0
+that is 9% to 25% of the links at N = 64 and 512, at 10 and 30 dB. A
+precursor window of CP taps covers such a tap, and at N = 64 at most 9% of
+the links then fall to NOISE_ONLY. A channel that lies wholly in the
+precursor window is kept by the window, but the scan looks at taps 0 to
+CP - 1 only. With every tone used such a channel falls to NOISE_ONLY on
+nearly every link (3 taps at -3 to -1 with P = 4, N = 64 and 30 dB, ``make
+model MODEL_ARGS="--offset --channels 160"``), and on the standard map 3
+taps at -8 to -6 with P = CP = 16 fall to NOISE_ONLY on 31% of the links at
+10 dB and on none at 30 dB.
 
 For example, take N = 64, CP = 16 and P = 0, so the head is taps 16 to 31,
-Omega' is taps 16 to 59, ``|Omega'|`` = 44, Phi is taps 44 to 59 and the
-taps inside are 0 to 15. With p = 100 on every tap of Omega, Sfar = 1,600
-and Sinner = 4,400. Taps inside at p = 700 each give Sin = 11,200, and 11,200
-* 16 = 179,200 stays within 8 * 16 * 1,600 = 204,800, while 2 * 4,400 * 16 =
-140,800 stays within 5 * 44 * 1,600 = 352,000, so rule 3 applies. With a
-channel of Sin = 40,000 inside, rule 3 does not apply, and rule 5 compares 2
-* (4,800 * 16 - 48 * 1,600) = 0 with 40,000 * 16 - 16 * 1,600 = 614,400, so
-the scan decides. Raising taps 16 to 31 to p = 2,000 with the same channel
-inside gives Shead = 32,000, Sinner = 34,800 and Snoise = 35,200. Rule 3
-does not apply, and 32,000 * 76 = 2,432,000 exceeds 3 * 16 *
+Omega' is taps 16 to 59, ``|Omega'|`` = 44, the middle region is taps 28 to
+43, the late region taps 44 to 59, and the first and last N/16 taps are 0 to
+3 and 60 to 63. With p = 100 on every tap from 16 to 63, S1 = S2 = 1,600, so
+Sfar = 1,600, Sinner = 4,400 and Slast = 400. Taps 0 to 3 at p = 700 and
+taps 4 to 15 at p = 100 give Sin = 4,000 and Sfirst = 2,800. The inner
+region is flat (2 * 4,400 * 16 = 140,800 against 5 * 44 * 1,600 = 352,000),
+Sin * 16 = 64,000 is within 8 * 16 * 1,600 = 204,800, 1,600 * 44 = 70,400
+is within 3 * 4,400 * 16 = 211,200, and Sfirst = 2,800 is within Slast + 2
+Sfar = 3,600, so rule 3 applies. With taps 0 to 3 at p = 1,000, Sfirst =
+4,000 exceeds 3,600. Rule 3 does not apply, neither part of rule 5 does
+(the inner region is flat, and the tail holds no power above the floor),
+and the scan decides. Raising taps 16 to 31 to p =
+2,000 as well gives Shead = 32,000, Sinner = 34,800 and Snoise = 35,200. The
+inner region is no longer flat, and 32,000 * 76 = 2,432,000 exceeds 3 * 16 *
 34,800 = 1,670,400, so rule 4 applies. A tap of p = 10,000 at tap 62 alone,
-with the taps inside at p = 100, gives Snoise - Sinner = 10,300 against 2 Sin
-= 3,200, so rule 1 applies.
+with the taps inside at p = 100, gives Snoise - Sinner = 10,300 against 2
+Sin = 3,200, so rule 1 applies.
 
 Noise of a link
 ~~~~~~~~~~~~~~~

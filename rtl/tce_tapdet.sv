@@ -56,10 +56,18 @@ module tce_tapdet
   localparam int PRODUCT_W = 49;
   localparam int TAIL_W = NOISE_SUM_W + 2;
 
-  // Noise and excess tests against the far region
-  localparam int WEIGHT_W = 12;
-  localparam int FAR_PRODUCT_W = QUAD_W + WEIGHT_W + 1;
-  localparam int BOUND_W = 52;
+  // Noise and excess tests against the two floor regions, S1 (late) and
+  // S2 (middle). Both sides of every floor test stay below 2^50.
+  localparam int FLOORS = 2;
+  localparam int LATE = 0;
+  localparam int MIDDLE = 1;
+  localparam int TAP_COUNT_W = 9;
+  localparam int REGION_WORD_W = QUAD_W + 1;
+  localparam int FLOOR_SUM_W = 39;
+  localparam int EDGE_SUM_W = 38;
+  localparam int FLOOR_PRODUCT_W = 47;
+  localparam int EXCESS_BASE_W = 43;
+  localparam int BOUND_W = 50;
   localparam int QUARTER_IN_W = BOUND_W - 7;
 
   typedef struct packed {
@@ -77,21 +85,19 @@ module tce_tapdet
   endfunction
 
   // Packet constants
-  logic        [  TONES_W-1:0] tones_r;
-  logic        [TAP_IDX_W-1:0] cp_r;
-  logic        [   WORD_W-1:0] cp_words_r;
-  logic        [   WORD_W-1:0] head_end_r;
-  logic        [  TONES_W-1:0] noise_end_r;
-  logic        [  TONES_W-1:0] inner_end_r;
-  logic        [  TONES_W-1:0] omega_count_r;
-  logic        [  TONES_W-1:0] peak_weight_r;
-  logic        [  TONES_W-1:0] head_weight_r;
-  logic        [  TONES_W-1:0] cp_triple_r;
-  logic        [          3:0] log_tones_r;
-  logic        [  TONES_W-1:0] far_start_r;
-  logic        [ WEIGHT_W-1:0] noise_weight_r;
-  logic        [ WEIGHT_W-1:0] flat_weight_r;
-  logic signed [ WEIGHT_W-1:0] excess_weight_r;
+  logic [    TONES_W-1:0] tones_r;
+  logic [  TAP_IDX_W-1:0] cp_r;
+  logic [     WORD_W-1:0] cp_words_r;
+  logic [     WORD_W-1:0] head_end_r;
+  logic [    TONES_W-1:0] noise_end_r;
+  logic [    TONES_W-1:0] inner_end_r;
+  logic [    TONES_W-1:0] omega_count_r;
+  logic [    TONES_W-1:0] peak_weight_r;
+  logic [    TONES_W-1:0] head_weight_r;
+  logic [    TONES_W-1:0] cp_triple_r;
+  logic [            3:0] log_tones_r;
+  logic [TAP_COUNT_W-1:0] inside_count_r;
+  logic [TAP_COUNT_W-1:0] inner_count_r;
 
   always_ff @(posedge i_clk) begin
     tones_r <= TONES_W'(64) << i_cfg.n_log;
@@ -114,13 +120,9 @@ module tce_tapdet
     head_weight_r <= inner_end_r + TONES_W'(cp_r);
     cp_triple_r <= TONES_W'(cp_r) + TONES_W'({cp_r, 1'b0});
 
-    // Far region is the last N/4 taps of the inner region
-    far_start_r <= inner_end_r - (tones_r >> 2);
-    noise_weight_r <= (WEIGHT_W'(cp_r) + WEIGHT_W'(i_cfg.precursor)) << 3;
-    flat_weight_r <= (WEIGHT_W'(inner_end_r - TONES_W'(cp_r)) << 2) +
-        WEIGHT_W'(inner_end_r - TONES_W'(cp_r));
-    excess_weight_r <= WEIGHT_W'(cp_r) + WEIGHT_W'(i_cfg.precursor) -
-        WEIGHT_W'({omega_count_r, 1'b0});
+    // Tap counts of the floor products, CP + P and |Omega'|
+    inside_count_r <= TAP_COUNT_W'(cp_r) + TAP_COUNT_W'(i_cfg.precursor);
+    inner_count_r <= TAP_COUNT_W'(inner_end_r - TONES_W'(cp_r));
   end
 
   // Shift by log2(N/4)
@@ -130,6 +132,16 @@ module tce_tapdet
       4'd7: return BOUND_W'(value) << 5;
       4'd8: return BOUND_W'(value) << 6;
       default: return BOUND_W'(value) << 7;
+    endcase
+  endfunction
+
+  // Shift by log2(N/8)
+  function automatic logic [BOUND_W-1:0] eighth(input logic [FLOOR_SUM_W-1:0] value);
+    case (log_tones_r)
+      4'd6: return BOUND_W'(value) << 3;
+      4'd7: return BOUND_W'(value) << 4;
+      4'd8: return BOUND_W'(value) << 5;
+      default: return BOUND_W'(value) << 6;
     endcase
   endfunction
 
@@ -201,26 +213,51 @@ module tce_tapdet
     head_r <= {head_r[3:1], head_word};
   end
 
+  // Floor and edge regions of each quad of four taps. Every boundary is a
+  // multiple of N/16 taps, so a quad lies wholly inside or outside each region.
+  logic [       3:0]                  sixteenth;
+  logic [FLOORS-1:0][       1:0]      floor_quad;
+  logic [       1:0]                  edge_quad;
+  logic                               edge_last;
+  logic [       3:1][FLOORS-1:0][1:0] floor_r;
+  logic [       3:1][       1:0]      edge_r;
+  logic [       3:1]                  edge_last_r;
+
+  always_comb begin
+    floor_quad = '0;
+    edge_quad  = '0;
+    edge_last  = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      sixteenth = 4'({in_word_r, 1'(k)} >> i_cfg.n_log);
+      floor_quad[MIDDLE][k] = sixteenth >= 4'd7 && sixteenth <= 4'd10;
+      floor_quad[LATE][k] = sixteenth >= 4'd11 && sixteenth <= 4'd14;
+      edge_quad[k] = sixteenth == 4'd0 || sixteenth == 4'd15;
+      if (sixteenth == 4'd15) edge_last = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    floor_r <= {floor_r[2:1], floor_quad};
+    edge_r <= {edge_r[2:1], edge_quad};
+    edge_last_r <= {edge_last_r[2:1], edge_last};
+  end
+
   // Squares and tap regions
   logic   [LANES-1:0] omega_lane;
   logic   [LANES-1:0] inner_lane;
-  logic   [LANES-1:0] far_lane;
   logic   [LANES-1:0] scan_lane;
   power_t [LANES-1:0] square_i_1;
   power_t [LANES-1:0] square_q_1;
   logic   [LANES-1:0] omega_1;
   logic   [LANES-1:0] inner_1;
-  logic   [LANES-1:0] far_1;
   logic   [LANES-1:0] scan_1;
 
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
       omega_lane[j] = {in_word_r, 3'(j)} >= cp_r && TONES_W'({in_word_r, 3'(j)}) < noise_end_r;
       inner_lane[j] = {in_word_r, 3'(j)} >= cp_r && TONES_W'({in_word_r, 3'(j)}) < inner_end_r;
-      far_lane[j] = TONES_W'({in_word_r, 3'(j)}) >= far_start_r &&
-          TONES_W'({in_word_r, 3'(j)}) < inner_end_r;
       // E3(i) needs i >= 3, and lane j of word w carries i = 8w + j + 1
-      scan_lane[j] = in_word_r < cp_words_r && (in_word_r != '0 || j >= 2);
+      scan_lane[j]  = in_word_r < cp_words_r && (in_word_r != '0 || j >= 2);
     end
   end
 
@@ -231,7 +268,6 @@ module tce_tapdet
     end
     omega_1 <= omega_lane;
     inner_1 <= inner_lane;
-    far_1   <= far_lane;
     scan_1  <= scan_lane;
   end
 
@@ -239,7 +275,6 @@ module tce_tapdet
   power_t [LANES-1:0] power_2;
   logic   [LANES-1:0] omega_2;
   logic   [LANES-1:0] inner_2;
-  logic   [LANES-1:0] far_2;
   logic   [LANES-1:0] scan_2;
 
   always_ff @(posedge i_clk) begin
@@ -248,7 +283,6 @@ module tce_tapdet
     end
     omega_2 <= omega_1;
     inner_2 <= inner_1;
-    far_2   <= far_1;
     scan_2  <= scan_1;
   end
 
@@ -257,12 +291,10 @@ module tce_tapdet
   power_t [  LANES+1:0]             power_ext;
   power_t [  LANES-1:0]             power_omega;
   power_t [  LANES-1:0]             power_inner;
-  power_t [  LANES-1:0]             power_far;
   power_t [LANES/2-1:0]             max_3;
   power_t [LANES/2-1:0]             xmax_3;
   logic   [LANES/2-1:0][PAIR_W-1:0] noise_3;
   logic   [LANES/2-1:0][PAIR_W-1:0] inner_3;
-  logic   [LANES/2-1:0][PAIR_W-1:0] far_3;
   logic   [LANES/2-1:0][PAIR_W-1:0] total_3;
   logic   [  LANES-1:0][PAIR_W-1:0] run2_3;
   power_t [  LANES-1:0]             power_3;
@@ -277,7 +309,6 @@ module tce_tapdet
     for (int j = 0; j < LANES; j++) begin
       power_omega[j] = omega_2[j] ? power_2[j] : '0;
       power_inner[j] = inner_2[j] ? power_2[j] : '0;
-      power_far[j]   = far_2[j] ? power_2[j] : '0;
     end
   end
 
@@ -287,7 +318,6 @@ module tce_tapdet
       noise_3[k] <= PAIR_W'(power_omega[2*k]) + PAIR_W'(power_omega[2*k+1]);
       xmax_3[k]  <= power_inner[2*k] > power_inner[2*k+1] ? power_inner[2*k] : power_inner[2*k+1];
       inner_3[k] <= PAIR_W'(power_inner[2*k]) + PAIR_W'(power_inner[2*k+1]);
-      far_3[k]   <= PAIR_W'(power_far[2*k]) + PAIR_W'(power_far[2*k+1]);
       total_3[k] <= PAIR_W'(power_2[2*k]) + PAIR_W'(power_2[2*k+1]);
     end
     for (int j = 0; j < LANES; j++) begin
@@ -297,15 +327,32 @@ module tce_tapdet
     scan_3  <= scan_2;
   end
 
-  // Quads and three-tap energies
-  power_t [      1:0]             max_4;
-  power_t [      1:0]             xmax_4;
-  logic   [      1:0][QUAD_W-1:0] noise_4;
-  logic   [      1:0][QUAD_W-1:0] inner_4;
-  logic   [      1:0][QUAD_W-1:0] far_4;
-  logic   [      1:0][QUAD_W-1:0] total_4;
-  logic   [LANES-1:0][  E3_W-1:0] energy3_4;
-  logic   [LANES-1:0]             scan_4;
+  // Quads, floor and edge words and three-tap energies
+  logic   [              1:0][       QUAD_W-1:0] quad_3;
+  logic   [       FLOORS-1:0][REGION_WORD_W-1:0] floor_word_3;
+  logic   [REGION_WORD_W-1:0]                    edge_word_3;
+  power_t [              1:0]                    max_4;
+  power_t [              1:0]                    xmax_4;
+  logic   [              1:0][       QUAD_W-1:0] noise_4;
+  logic   [              1:0][       QUAD_W-1:0] inner_4;
+  logic   [              1:0][       QUAD_W-1:0] total_4;
+  logic   [       FLOORS-1:0][REGION_WORD_W-1:0] floor_word_4;
+  logic   [REGION_WORD_W-1:0]                    edge_word_4;
+  logic                                          edge_last_4;
+  logic   [        LANES-1:0][         E3_W-1:0] energy3_4;
+  logic   [        LANES-1:0]                    scan_4;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      quad_3[k] = QUAD_W'(total_3[2*k]) + QUAD_W'(total_3[2*k+1]);
+    end
+    for (int r = 0; r < FLOORS; r++) begin
+      floor_word_3[r] = (floor_r[3][r][0] ? REGION_WORD_W'(quad_3[0]) : '0) +
+          (floor_r[3][r][1] ? REGION_WORD_W'(quad_3[1]) : '0);
+    end
+    edge_word_3 = (edge_r[3][0] ? REGION_WORD_W'(quad_3[0]) : '0) +
+        (edge_r[3][1] ? REGION_WORD_W'(quad_3[1]) : '0);
+  end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < 2; k++) begin
@@ -313,9 +360,11 @@ module tce_tapdet
       noise_4[k] <= QUAD_W'(noise_3[2*k]) + QUAD_W'(noise_3[2*k+1]);
       xmax_4[k]  <= xmax_3[2*k] > xmax_3[2*k+1] ? xmax_3[2*k] : xmax_3[2*k+1];
       inner_4[k] <= QUAD_W'(inner_3[2*k]) + QUAD_W'(inner_3[2*k+1]);
-      far_4[k]   <= QUAD_W'(far_3[2*k]) + QUAD_W'(far_3[2*k+1]);
-      total_4[k] <= QUAD_W'(total_3[2*k]) + QUAD_W'(total_3[2*k+1]);
+      total_4[k] <= quad_3[k];
     end
+    floor_word_4 <= floor_word_3;
+    edge_word_4  <= edge_word_3;
+    edge_last_4  <= edge_last_r[3];
     for (int j = 0; j < LANES; j++) begin
       energy3_4[j] <= E3_W'(run2_3[j]) + E3_W'(power_3[j]);
     end
@@ -323,19 +372,25 @@ module tce_tapdet
   end
 
   // Block accumulators, each taking the last tree level of its word
-  power_t                             max_word;
-  power_t                             xmax_word;
-  power_t                             emax_r;
-  power_t                             xmax_r;
-  logic   [NOISE_SUM_W-1:0]           snoise_r;
-  logic   [NOISE_SUM_W-1:0]           stotal_r;
-  logic   [ HEAD_SUM_W-1:0]           shead_r;
-  logic   [INNER_SUM_W-1:0]           sinner_r;
-  logic   [      LANES-1:0][E3_W-1:0] energy3_5;
-  logic   [      LANES-1:0]           scan_5;
+  power_t                                    max_word;
+  power_t                                    xmax_word;
+  power_t                                    emax_r;
+  power_t                                    xmax_r;
+  logic   [NOISE_SUM_W-1:0]                  snoise_r;
+  logic   [NOISE_SUM_W-1:0]                  stotal_r;
+  logic   [ HEAD_SUM_W-1:0]                  shead_r;
+  logic   [INNER_SUM_W-1:0]                  sinner_r;
+  logic   [     FLOORS-1:0][FLOOR_SUM_W-1:0] floor_sum_r;
+  logic   [ EDGE_SUM_W-1:0]                  edge_sum_r;
+  logic   [ EDGE_SUM_W-1:0]                  edge_step;
+  logic   [      LANES-1:0][       E3_W-1:0] energy3_5;
+  logic   [      LANES-1:0]                  scan_5;
 
   assign max_word  = max_4[0] > max_4[1] ? max_4[0] : max_4[1];
   assign xmax_word = xmax_4[0] > xmax_4[1] ? xmax_4[0] : xmax_4[1];
+
+  // Sfirst - Slast, with the words of the last N/16 taps taken off
+  assign edge_step = edge_last_4 ? -EDGE_SUM_W'(edge_word_4) : EDGE_SUM_W'(edge_word_4);
 
   always_ff @(posedge i_clk) begin
     if (valid_r[4]) begin
@@ -346,6 +401,8 @@ module tce_tapdet
         stotal_r <= NOISE_SUM_W'(total_4[0]) + NOISE_SUM_W'(total_4[1]);
         sinner_r <= INNER_SUM_W'(inner_4[0]) + INNER_SUM_W'(inner_4[1]);
         shead_r  <= head_r[4] ? HEAD_SUM_W'(noise_4[0]) + HEAD_SUM_W'(noise_4[1]) : '0;
+        for (int r = 0; r < FLOORS; r++) floor_sum_r[r] <= FLOOR_SUM_W'(floor_word_4[r]);
+        edge_sum_r <= edge_step;
       end else begin
         if (max_word > emax_r) emax_r <= max_word;
         if (xmax_word > xmax_r) xmax_r <= xmax_word;
@@ -353,74 +410,14 @@ module tce_tapdet
         stotal_r <= stotal_r + NOISE_SUM_W'(total_4[0]) + NOISE_SUM_W'(total_4[1]);
         sinner_r <= sinner_r + INNER_SUM_W'(inner_4[0]) + INNER_SUM_W'(inner_4[1]);
         if (head_r[4]) shead_r <= shead_r + HEAD_SUM_W'(noise_4[0]) + HEAD_SUM_W'(noise_4[1]);
+        for (int r = 0; r < FLOORS; r++) begin
+          floor_sum_r[r] <= floor_sum_r[r] + FLOOR_SUM_W'(floor_word_4[r]);
+        end
+        edge_sum_r <= edge_sum_r + edge_step;
       end
     end
     energy3_5 <= energy3_4;
     scan_5 <= scan_4;
-  end
-
-  // Far products of each word. The bounds below trail the other
-  // accumulators by one cycle, which the scan words after the noise region
-  // leave room for, so they are final when the last word reaches stage 5.
-  logic        [       1:0][FAR_PRODUCT_W-1:0] far_noise_5;
-  logic        [       1:0][FAR_PRODUCT_W-1:0] far_flat_5;
-  logic signed [       1:0][FAR_PRODUCT_W-1:0] far_excess_5;
-  logic        [  QUAD_W:0]                    noise_word_5;
-  logic        [QUAD_W+1:0]                    noise_triple_5;
-  logic        [  QUAD_W:0]                    inner_word_5;
-  logic        [QUAD_W+4:0]                    inner_ten_5;
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < 2; k++) begin
-      far_noise_5[k]  <= FAR_PRODUCT_W'(far_4[k] * noise_weight_r);
-      far_flat_5[k]   <= FAR_PRODUCT_W'(far_4[k] * flat_weight_r);
-      far_excess_5[k] <= $signed({1'b0, far_4[k]}) * excess_weight_r;
-    end
-    noise_word_5 <= (QUAD_W + 1)'(noise_4[0]) + (QUAD_W + 1)'(noise_4[1]);
-    noise_triple_5 <= (QUAD_W + 2)'(noise_4[0]) + (QUAD_W + 2)'(noise_4[1]) +
-        (QUAD_W + 2)'({noise_4[0], 1'b0}) + (QUAD_W + 2)'({noise_4[1], 1'b0});
-    inner_word_5 <= (QUAD_W + 1)'(inner_4[0]) + (QUAD_W + 1)'(inner_4[1]);
-    inner_ten_5 <= (QUAD_W + 5)'({inner_4[0], 3'b000}) + (QUAD_W + 5)'({inner_4[1], 3'b000}) +
-        (QUAD_W + 5)'({inner_4[0], 1'b0}) + (QUAD_W + 5)'({inner_4[1], 1'b0});
-  end
-
-  // Noise bound N/4 Snoise + 8 (CP + P) Sfar, flat bound
-  // 5 |Omega'| Sfar - N/2 Sinner, far bound 5N/2 Sinner - 5 |Omega'| Sfar
-  // and excess bound 3 N/4 Snoise + (CP + P - 2 |Omega|) Sfar
-  logic        [BOUND_W-1:0] noise_bound_r;
-  logic signed [BOUND_W-1:0] flat_bound_r;
-  logic signed [BOUND_W-1:0] far_bound_r;
-  logic signed [BOUND_W-1:0] excess_bound_r;
-  logic        [BOUND_W-1:0] noise_bound_word;
-  logic signed [BOUND_W-1:0] flat_bound_word;
-  logic signed [BOUND_W-1:0] far_bound_word;
-  logic signed [BOUND_W-1:0] excess_bound_word;
-
-  always_comb begin
-    noise_bound_word = BOUND_W'(far_noise_5[0]) + BOUND_W'(far_noise_5[1]) +
-        quarter(QUARTER_IN_W'(noise_word_5));
-    flat_bound_word = BOUND_W'(far_flat_5[0]) + BOUND_W'(far_flat_5[1]) -
-        $signed(quarter(QUARTER_IN_W'({inner_word_5, 1'b0})));
-    far_bound_word = $signed(quarter(QUARTER_IN_W'(inner_ten_5))) - BOUND_W'(far_flat_5[0]) -
-        BOUND_W'(far_flat_5[1]);
-    excess_bound_word = BOUND_W'($signed(far_excess_5[0])) + BOUND_W'($signed(far_excess_5[1])) +
-        $signed(quarter(QUARTER_IN_W'(noise_triple_5)));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (valid_r[5]) begin
-      if (first_r[5]) begin
-        noise_bound_r  <= noise_bound_word;
-        flat_bound_r   <= flat_bound_word;
-        far_bound_r    <= far_bound_word;
-        excess_bound_r <= excess_bound_word;
-      end else begin
-        noise_bound_r  <= noise_bound_r + noise_bound_word;
-        flat_bound_r   <= flat_bound_r + flat_bound_word;
-        far_bound_r    <= far_bound_r + far_bound_word;
-        excess_bound_r <= excess_bound_r + excess_bound_word;
-      end
-    end
   end
 
   // Threshold and block figures. A scan word always trails the last noise
@@ -433,10 +430,8 @@ module tce_tapdet
   logic [  PRODUCT_W-1:0] peak_product_6;
   logic [  PRODUCT_W-1:0] peak_limit_6;
   logic                   tail_excess_6;
-  logic                   noise_inside_6;
-  logic                   noise_flat_6;
+  logic                   noise_alone_6;
   logic                   excess_6;
-  logic                   plain_excess_6;
   logic [NOISE_SUM_W-1:0] snoise_6;
   logic [NOISE_SUM_W-1:0] sin_6;
 
@@ -444,16 +439,87 @@ module tce_tapdet
     thresh_r <= E3_W'(emax_r) + E3_W'({emax_r, 1'b0});
   end
 
-  // Sinner - Xmax and 3 Snoise - Sinner trail the accumulators by one cycle.
-  // The last word of a block holds taps below CP only and adds nothing to
-  // Snoise, Sinner or Xmax, so both are final when the products take them.
-  logic [INNER_SUM_W-1:0] rest_r;
-  logic [     TAIL_W-1:0] tail_bound_r;
+  // Sinner - Xmax, 3 Snoise - Sinner, 3 Snoise - 2 Sinner, 3 Sinner,
+  // 4 Sinner + Snoise, the floor and its products trail the accumulators by
+  // one cycle. The last word of a block holds taps below CP only and adds
+  // nothing to Snoise, Sinner, Xmax, S1 or S2, so all of them are final when
+  // these registers take them.
+  logic [    INNER_SUM_W-1:0] rest_r;
+  logic [         TAIL_W-1:0] tail_bound_r;
+  logic [         TAIL_W-1:0] tail_base_r;
+  logic [    INNER_SUM_W+1:0] inner_triple_r;
+  logic [  EXCESS_BASE_W-1:0] excess_base_r;
+  logic                       late_floor;
+  logic [    FLOOR_SUM_W-1:0] sfar;
+  logic [    FLOOR_SUM_W-1:0] sfar_r;
+  logic [FLOOR_PRODUCT_W-1:0] far_inside_r;
+  logic [FLOOR_PRODUCT_W-1:0] far_inner_r;
+
+  // The floor is S1 when S1 <= 4 S2
+  assign late_floor = {2'b00, floor_sum_r[LATE]} <= {floor_sum_r[MIDDLE], 2'b00};
+  assign sfar = late_floor ? floor_sum_r[LATE] : floor_sum_r[MIDDLE];
 
   always_ff @(posedge i_clk) begin
     rest_r <= sinner_r - INNER_SUM_W'(xmax_r);
     tail_bound_r <= TAIL_W'({snoise_r, 1'b0}) + TAIL_W'(snoise_r) - TAIL_W'(sinner_r);
+    tail_base_r <= TAIL_W'({snoise_r, 1'b0}) + TAIL_W'(snoise_r) - TAIL_W'({sinner_r, 1'b0});
+    inner_triple_r <= (INNER_SUM_W + 2)'({sinner_r, 1'b0}) + (INNER_SUM_W + 2)'(sinner_r);
+    excess_base_r <= EXCESS_BASE_W'({sinner_r, 2'b00}) + EXCESS_BASE_W'(snoise_r);
+    sfar_r <= sfar;
+    far_inside_r <= FLOOR_PRODUCT_W'(sfar * inside_count_r);
+    far_inner_r <= FLOOR_PRODUCT_W'(sfar * inner_count_r);
   end
+
+  // Tests against the floor, with every term moved to the side where it is
+  // positive so that the compares are unsigned
+  logic        [    BOUND_W-1:0] total_quarter;
+  logic        [    BOUND_W-1:0] noise_quarter;
+  logic        [    BOUND_W-1:0] inner_half;
+  logic        [    BOUND_W-1:0] inner_triple_quarter;
+  logic        [    BOUND_W-1:0] excess_quarter;
+  logic        [    BOUND_W-1:0] tail_quarter;
+  logic        [    BOUND_W-1:0] far_eighth;
+  logic signed [FLOOR_SUM_W+1:0] edge_difference;
+  logic                          flat;
+  logic                          inside_near;
+  logic                          inner_near;
+  logic                          sides_even;
+  logic                          noise_alone;
+  logic                          excess_inner;
+  logic                          excess_tail;
+  logic                          excess;
+
+  assign total_quarter = quarter(QUARTER_IN_W'(stotal_r));
+  assign noise_quarter = quarter(QUARTER_IN_W'(snoise_r));
+  assign inner_half = quarter(QUARTER_IN_W'({sinner_r, 1'b0}));
+  assign inner_triple_quarter = quarter(QUARTER_IN_W'(inner_triple_r));
+  assign excess_quarter = quarter(QUARTER_IN_W'(excess_base_r));
+  assign tail_quarter = quarter(QUARTER_IN_W'(tail_base_r));
+  assign far_eighth = eighth(sfar_r);
+  assign edge_difference = (FLOOR_SUM_W + 2)'($signed(edge_sum_r));
+
+  // 2 Sinner N/4 <= 5 |Omega'| Sfar
+  assign flat = inner_half <= BOUND_W'({far_inner_r, 2'b00}) + BOUND_W'(far_inner_r);
+
+  // Sin N/4 <= 8 (CP + P) Sfar
+  assign inside_near = total_quarter <= noise_quarter + BOUND_W'({far_inside_r, 3'b000});
+
+  // Sfar |Omega'| <= 3 Sinner N/4
+  assign inner_near = BOUND_W'(far_inner_r) <= inner_triple_quarter;
+
+  // Sfirst <= Slast + 2 Sfar
+  assign sides_even = edge_difference <= $signed({1'b0, sfar_r, 1'b0});
+
+  assign noise_alone = flat && inside_near && inner_near && sides_even;
+
+  // 4 (Sinner N/4 - |Omega'| Sfar) > Sin N/4 - (CP + P) Sfar
+  assign excess_inner = !flat && excess_quarter + BOUND_W'(far_inside_r) >
+      total_quarter + BOUND_W'({far_inner_r, 2'b00});
+
+  // 2 ((Snoise - Sinner) N/4 - N/16 Sfar) > Sin N/4 - (CP + P) Sfar
+  assign excess_tail = tail_quarter + BOUND_W'(far_inside_r) > total_quarter + far_eighth;
+
+  assign excess = excess_inner || excess_tail;
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < LANES; j++) begin
@@ -469,13 +535,8 @@ module tce_tapdet
       // Snoise - Sinner > 2 Sin, written as 3 Snoise - Sinner > 2 Stotal
       tail_excess_6 <= tail_bound_r > TAIL_W'({stotal_r, 1'b0});
 
-      // Tests against the far region, each against N/4 Stotal
-      noise_inside_6 <= noise_bound_r >= quarter(QUARTER_IN_W'(stotal_r));
-      noise_flat_6 <= !flat_bound_r[BOUND_W-1] && !far_bound_r[BOUND_W-1];
-      excess_6 <= excess_bound_r > $signed(quarter(QUARTER_IN_W'(stotal_r)));
-
-      // Snoise > Sin, written as 2 Snoise > Stotal
-      plain_excess_6 <= {snoise_r, 1'b0} > {1'b0, stotal_r};
+      noise_alone_6 <= noise_alone;
+      excess_6 <= excess;
       snoise_6 <= snoise_r;
       sin_6    <= stotal_r - snoise_r;
     end
@@ -525,13 +586,13 @@ module tce_tapdet
     end else if (echo) begin
       decision.taps = TAP_W'(cp_r);
       decision.flags.long_channel = 1'b1;
-    end else if (noise_inside_6 && noise_flat_6) begin
+    end else if (noise_alone_6) begin
       decision.taps = i_cfg.lmin;
       decision.flags.noise_only = 1'b1;
     end else if (head) begin
       decision.taps = TAP_W'(cp_r);
       decision.flags.long_channel = 1'b1;
-    end else if (excess_6 || plain_excess_6) begin
+    end else if (excess_6) begin
       decision.taps = TAP_W'(cp_r);
       decision.flags.excess = 1'b1;
     end else if (!hit_found_nxt) begin
@@ -623,34 +684,98 @@ module tce_tapdet
       rest_r == sinner_r - INNER_SUM_W'(xmax_r) &&
       tail_bound_r == TAIL_W'({snoise_r, 1'b0}) + TAIL_W'(snoise_r) - TAIL_W'(sinner_r));
 
-  // Bounds against a plain sum of the far region
-  logic        [NOISE_SUM_W-1:0] sfar_r;
-  logic        [    BOUND_W-1:0] noise_bound_check;
-  logic signed [    BOUND_W-1:0] flat_bound_check;
-  logic signed [    BOUND_W-1:0] far_bound_check;
-  logic signed [    BOUND_W-1:0] excess_bound_check;
+  // Region sums, floor products and floor tests against plain sums over
+  // tap indices
+  power_t [LANES-1:0] power_4;
+  longint             first_word;
+  longint             last_word;
+  longint             floor_word      [FLOORS];
+  longint             first_check;
+  longint             last_check;
+  longint             floor_word_check[FLOORS];
+  logic               floors_match;
+
+  always_ff @(posedge i_clk) begin
+    power_4 <= power_3;
+  end
+
+  always_comb begin
+    longint tones;
+    longint tap;
+    tones = longint'(tones_r);
+    first_word = 0;
+    last_word = 0;
+    floor_word = '{0, 0};
+    // Sixteen times the tap index, against multiples of N
+    for (int j = 0; j < LANES; j++) begin
+      tap = longint'({word_r[4], 3'(j)}) << 4;
+      if (tap < tones) first_word += longint'(power_4[j]);
+      if (tap >= 15 * tones) last_word += longint'(power_4[j]);
+      if (tap >= 7 * tones && tap < 11 * tones) floor_word[MIDDLE] += longint'(power_4[j]);
+      if (tap >= 11 * tones && tap < 15 * tones) floor_word[LATE] += longint'(power_4[j]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (valid_r[4]) begin
-      sfar_r <= (first_r[4] ? '0 : sfar_r) + NOISE_SUM_W'(far_4[0]) + NOISE_SUM_W'(far_4[1]);
+      first_check <= (first_r[4] ? 0 : first_check) + first_word;
+      last_check  <= (first_r[4] ? 0 : last_check) + last_word;
+      for (int r = 0; r < FLOORS; r++) begin
+        floor_word_check[r] <= (first_r[4] ? 0 : floor_word_check[r]) + floor_word[r];
+      end
     end
   end
 
   always_comb begin
-    noise_bound_check = quarter(QUARTER_IN_W'(snoise_r)) + BOUND_W'(sfar_r) * noise_weight_r;
-    flat_bound_check = $signed(BOUND_W'(sfar_r) * flat_weight_r) -
-        $signed(quarter(QUARTER_IN_W'({sinner_r, 1'b0})));
-    far_bound_check = $signed(quarter(QUARTER_IN_W'(sinner_r) * 10)) -
-        $signed(BOUND_W'(sfar_r) * flat_weight_r);
-    excess_bound_check = $signed(BOUND_W'(sfar_r)) * excess_weight_r +
-        $signed(quarter(QUARTER_IN_W'(snoise_r) * 3));
+    longint quarter_count;
+    longint inside_taps;
+    longint inner_taps;
+    longint sinner;
+    longint sin;
+    longint late;
+    longint middle;
+    longint snoise;
+    longint floor_check;
+    logic   flat_check;
+    logic   excess_check;
+    quarter_count = longint'(tones_r) >> 2;
+    inside_taps = longint'(inside_count_r);
+    inner_taps = longint'(inner_count_r);
+    sinner = longint'(sinner_r);
+    snoise = longint'(snoise_r);
+    sin = longint'(stotal_r) - snoise;
+    late = floor_word_check[LATE];
+    middle = floor_word_check[MIDDLE];
+    floor_check = late <= 4 * middle ? late : middle;
+    flat_check = 2 * sinner * quarter_count <= 5 * inner_taps * floor_check;
+    floors_match = longint'(floor_sum_r[LATE]) == late &&
+        longint'(floor_sum_r[MIDDLE]) == middle &&
+        longint'($signed(edge_sum_r)) == first_check - last_check;
+    if (longint'(excess_base_r) != 4 * sinner + snoise ||
+        longint'(tail_base_r) != 3 * snoise - 2 * sinner ||
+        longint'(inner_triple_r) != 3 * sinner ||
+        longint'(sfar_r) != floor_check || longint'(far_inside_r) != inside_taps * floor_check ||
+        longint'(far_inner_r) != inner_taps * floor_check || flat != flat_check) begin
+      floors_match = 1'b0;
+    end
+    if (noise_alone != (flat_check && sin * quarter_count <= 8 * inside_taps * floor_check &&
+                        floor_check * inner_taps <= 3 * sinner * quarter_count &&
+                        first_check <= last_check + 2 * floor_check)) begin
+      floors_match = 1'b0;
+    end
+    excess_check = !flat_check && 4 * (sinner * quarter_count - inner_taps * floor_check) >
+        sin * quarter_count - inside_taps * floor_check;
+    if (2 * ((snoise - sinner) * quarter_count - (quarter_count >> 2) * floor_check) >
+        sin * quarter_count - inside_taps * floor_check) begin
+      excess_check = 1'b1;
+    end
+    if (excess != excess_check) begin
+      floors_match = 1'b0;
+    end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[5] && last_r[5] |-> NOISE_SUM_W'(sinner_r) >= sfar_r &&
-      noise_bound_r == noise_bound_check && flat_bound_r == flat_bound_check &&
-      far_bound_r == far_bound_check &&
-      excess_bound_r == excess_bound_check);
+      valid_r[5] && last_r[5] |-> floors_match);
 
   // Contracts of the sequencer proof. Each inverse block gets one decision,
   // exactly DECISION_LATENCY cycles after its last word, and one noise result,

@@ -310,6 +310,7 @@ def write_antenna(out, rng, cfg):
                                         " ".join(float_hex(v) for v in expected)))
 
 
+
 FLAG_NAMES = {0: "none", 1: "NOISE_ONLY", 2: "LONG", 4: "EXCESS"}
 RULE_FLAGS = {1: fixed.FLAG_EXCESS, 2: fixed.FLAG_LONG, 3: fixed.FLAG_NOISE_ONLY,
               4: fixed.FLAG_LONG, 5: fixed.FLAG_EXCESS, 6: fixed.FLAG_NOISE_ONLY,
@@ -318,13 +319,16 @@ SIDE_BITS = 52
 SIDE_NAMES = {
     "tail": ("Snoise - Sinner", "2 Sin"),
     "echo": ("Xmax (|Omega'| - 1)", "LONG_RATIO (Sinner - Xmax)"),
+    "floor": ("S1", "4 S2"),
+    "flat": ("2 Sinner N/4", "5 |Omega'| Sfar"),
     "noise_a": ("Sin N/4", "8 (CP + P) Sfar"),
-    "noise_b": ("2 Sinner N/4", "5 |Omega'| Sfar"),
-    "noise_c": ("Sfar |Omega'|", "2 Sinner N/4"),
+    "noise_c": ("Sfar |Omega'|", "3 Sinner N/4"),
+    "noise_d": ("Sfirst", "Slast + 2 Sfar"),
     "head": ("Shead (|Omega'| + 2 CP)", "3 CP Sinner"),
-    "excess": ("2 (Snoise N/4 - |Omega| Sfar)", "Sin N/4 - (CP + P) Sfar"),
-    "plain": ("Snoise", "Sin"),
+    "excess": ("4 (Sinner N/4 - |Omega'| Sfar)", "Sin N/4 - (CP + P) Sfar"),
+    "excess_tail": ("2 ((Snoise - Sinner) N/4 - N/16 Sfar)", "Sin N/4 - (CP + P) Sfar"),
 }
+RULE3_TESTS = ("flat", "noise_a", "noise_c", "noise_d")
 
 
 def fail(text):
@@ -333,7 +337,11 @@ def fail(text):
 
 
 class Layout:
-    """Tap regions of one configuration."""
+    """Tap regions of one configuration, and disjoint parts that cover the block.
+
+    Every part lies wholly inside or outside each region of the decision, so
+    once the floor is chosen every margin is linear in the part sums.
+    """
 
     def __init__(self, cfg):
         size, cp, precursor = cfg["size"], cfg["cp"], cfg["precursor"]
@@ -345,21 +353,35 @@ class Layout:
         self.head_end = 2 * cp
         self.omega_end = size - precursor
         self.inner_end = self.omega_end - size // 16
-        self.far_start = self.inner_end - size // 4
+        edge = size // 16
+        middle, late, late_end = 7 * edge, 11 * edge, 15 * edge
 
-        # disjoint parts that cover the block, and the head taps outside the far region
         self.inside = list(range(cp)) + list(range(self.omega_end, size))
         self.tail = list(range(self.inner_end, self.omega_end))
-        self.far = list(range(self.far_start, self.inner_end))
-        self.rest = list(range(cp, self.far_start))
-        self.head_only = list(range(cp, min(self.head_end, self.far_start)))
-        self.middle = list(range(self.head_end, self.far_start))
+        self.middle = list(range(middle, late))
+        self.late = list(range(late, late_end))
+        self.first = list(range(edge))
+        self.last = list(range(late_end, size))
+        self.parts = {
+            "first": self.first,
+            "lead": list(range(edge, cp)),
+            "head": list(range(cp, min(self.head_end, middle))),
+            "gap": list(range(self.head_end, middle)),
+            "middle_head": list(range(middle, max(middle, min(self.head_end, late)))),
+            "middle": list(range(max(middle, self.head_end), late)),
+            "late_inner": [t for t in self.late if t < self.inner_end],
+            "late_tail": [t for t in self.late if self.inner_end <= t < self.omega_end],
+            "late_pre": [t for t in self.late if t >= self.omega_end],
+            "last_tail": [t for t in self.last if t < self.omega_end],
+            "last_pre": [t for t in self.last if t >= self.omega_end],
+        }
+        self.lead = self.parts["lead"]
+        self.near = self.parts["head"] + self.parts["gap"]
+        self.precursor = self.parts["late_pre"] + self.parts["last_pre"]
 
-    @property
-    def far_weight(self):
-        """Weight of Sfar in the excess margin with Snoise split into its parts:
-        2 |Omega| - N/2 - (CP + P)."""
-        return 2 * self.omega - 2 * self.quarter - self.inside_count
+    def largest(self, names):
+        """The part with the most taps among the named ones."""
+        return max(names, key=lambda name: len(self.parts[name]))
 
 
 def decision(cfg, power):
@@ -370,38 +392,47 @@ def decision(cfg, power):
     noise = power[cp:lay.omega_end]
     stats = dict(emax=max(noise), snoise=sum(noise), head=sum(power[cp:lay.head_end]),
                  inner=sum(power[cp:lay.inner_end]), inner_max=max(power[cp:lay.inner_end]),
-                 far=sum(power[lay.far_start:lay.inner_end]))
+                 late=sum(power[t] for t in lay.late), middle=sum(power[t] for t in lay.middle),
+                 first=sum(power[t] for t in lay.first), last=sum(power[t] for t in lay.last))
     stats["sin"] = sum(power) - stats["snoise"]
     hits = [i for i in range(3, cp + 1) if sum(power[i - 3:i]) > 3 * stats["emax"]]
     stats["hit"] = hits[-1] if hits else None
 
-    snoise, sin, sinner, sfar = stats["snoise"], stats["sin"], stats["inner"], stats["far"]
+    snoise, sin, sinner = stats["snoise"], stats["sin"], stats["inner"]
     xmax, hit = stats["inner_max"], stats["hit"]
-    quarter, inside, inner, omega = lay.quarter, lay.inside_count, lay.inner, lay.omega
+    late, middle = stats["late"], stats["middle"]
+    sfar = late if late <= 4 * middle else middle
+    quarter, inside, inner = lay.quarter, lay.inside_count, lay.inner
     sides = {
         "tail": (snoise - sinner, 2 * sin),
         "echo": (xmax * (inner - 1), ratio * (sinner - xmax)),
+        "floor": (late, 4 * middle),
+        "flat": (2 * sinner * quarter, 5 * inner * sfar),
         "noise_a": (sin * quarter, 8 * inside * sfar),
-        "noise_b": (2 * sinner * quarter, 5 * inner * sfar),
-        "noise_c": (sfar * inner, 2 * sinner * quarter),
+        "noise_c": (sfar * inner, 3 * sinner * quarter),
+        "noise_d": (stats["first"], stats["last"] + 2 * sfar),
         "head": (stats["head"] * (inner + 2 * cp), 3 * cp * sinner),
-        "excess": (2 * (snoise * quarter - omega * sfar), sin * quarter - inside * sfar),
-        "plain": (snoise, sin),
+        "excess": (4 * (sinner * quarter - inner * sfar), sin * quarter - inside * sfar),
+        "excess_tail": (2 * ((snoise - sinner) * quarter - lay.size // 16 * sfar),
+                        sin * quarter - inside * sfar),
     }
-    terms = {"Snoise N/4": snoise * quarter, "|Omega| Sfar": omega * sfar,
-             "(CP + P) Sfar": inside * sfar}
+    terms = {"Sinner N/4": sinner * quarter, "|Omega'| Sfar": inner * sfar,
+             "(CP + P) Sfar": inside * sfar, "(Snoise - Sinner) N/4": (snoise - sinner) * quarter,
+             "N/16 Sfar": lay.size // 16 * sfar}
     margin = {name: left - right for name, (left, right) in sides.items()}
 
-    # the three conditions of the noise test hold at a margin of zero or less
+    # the floor test picks S1 at a margin of zero or less, and every condition of rule 3
+    # holds at a margin of zero or less
+    flat = margin["flat"] <= 0
     if margin["tail"] > 0:
         rule = 1
     elif ratio and margin["echo"] > 0:
         rule = 2
-    elif margin["noise_a"] <= 0 and margin["noise_b"] <= 0 and margin["noise_c"] <= 0:
+    elif all(margin[test] <= 0 for test in RULE3_TESTS):
         rule = 3
     elif ratio and margin["head"] > 0:
         rule = 4
-    elif margin["excess"] > 0 or margin["plain"] > 0:
+    elif (not flat and margin["excess"] > 0) or margin["excess_tail"] > 0:
         rule = 5
     elif hit is None:
         rule = 6
@@ -411,7 +442,7 @@ def decision(cfg, power):
         rule = 8
     taps = cfg["lmin"] if rule in (3, 6) else max(hit, cfg["lmin"]) if rule == 8 else cp
     return dict(stats=stats, sides=sides, terms=terms, margin=margin, rule=rule, taps=taps,
-                flags=RULE_FLAGS[rule])
+                flags=RULE_FLAGS[rule], floor="late" if margin["floor"] <= 0 else "middle")
 
 
 def signed_bits(value):
@@ -425,32 +456,42 @@ def side_values(ours):
     yield from ours["terms"].items()
 
 
-def widest_possible():
-    """Widest value of every side with each part of the block at zero or at a power of 2^31.
-
-    Every side is linear in the part sums, with counts that only grow or only
-    shrink with P, so the corners at P = 0 and P = CP hold the widest values.
-    """
-    widest = {}
+def full_configs():
+    """Sizes, prefixes and P = 0 and P = CP, the corners of the full-scale blocks."""
     for n_log in range(4):
         for cp_eighth in (0, 1):
             size = 64 << n_log
             cp = size // 8 if cp_eighth else size // 4
             for precursor in (0, cp):
-                cfg = dict(size=size, cp=cp, precursor=precursor, long_ratio=0xFF, lmin=1)
-                lay = Layout(cfg)
-                head_far = [t for t in lay.far if t < lay.head_end]
-                parts = [lay.inside, lay.tail, lay.head_only, lay.middle, head_far,
-                         [t for t in lay.far if t not in head_far]]
-                parts = [part for part in parts if part]
-                for mask in range(1 << len(parts)):
-                    power = [0] * size
-                    for index, part in enumerate(parts):
-                        if mask >> index & 1:
-                            for tap in part:
-                                power[tap] = 1 << 31
-                    for name, value in side_values(decision(cfg, power)):
-                        widest[name] = max(widest.get(name, 0), signed_bits(value))
+                yield n_log, cp_eighth, dict(size=size, cp=cp, precursor=precursor,
+                                             long_ratio=0xFF, lmin=1)
+
+
+def part_masks(lay):
+    """The parts that hold taps, and every subset of them as a bit mask."""
+    parts = [name for name, taps in lay.parts.items() if taps]
+    return parts, range(1 << len(parts))
+
+
+def widest_possible():
+    """Widest value of every side with each part of the block at zero or at a power of 2^31.
+
+    Every side is linear in the part sums once the floor is chosen, with counts
+    that only grow or only shrink with P, so the corners at P = 0 and P = CP
+    hold the widest values.
+    """
+    widest = {}
+    for _, _, cfg in full_configs():
+        lay = Layout(cfg)
+        parts, masks = part_masks(lay)
+        for mask in masks:
+            power = [0] * cfg["size"]
+            for index, name in enumerate(parts):
+                if mask >> index & 1:
+                    for tap in lay.parts[name]:
+                        power[tap] = 1 << 31
+            for name, value in side_values(decision(cfg, power)):
+                widest[name] = max(widest.get(name, 0), signed_bits(value))
     return widest
 
 
@@ -520,8 +561,9 @@ class DecisionTally:
         lines.append("tapdet: widest side in bits signed, reached of possible (limit %d):"
                      % SIDE_BITS)
         for name in possible:
-            lines.append("  %-32s %2d of %2d" % (name, self.widest.get(name, 0), possible[name]))
+            lines.append("  %-38s %2d of %2d" % (name, self.widest.get(name, 0), possible[name]))
         return "\n".join(lines)
+
 
 
 # Blocks built tap by tap
@@ -641,6 +683,14 @@ class Taps:
     def power(self, taps):
         return sum(int(self.h_i[t]) ** 2 + int(self.h_q[t]) ** 2 for t in taps)
 
+    def powers(self):
+        return self.h_i.astype(np.int64) ** 2 + self.h_q.astype(np.int64) ** 2
+
+    def clear(self, taps):
+        taps = list(taps)
+        self.h_i[taps] = 0
+        self.h_q[taps] = 0
+
     def take(self, other, taps):
         """Copies the given taps from another block."""
         taps = list(taps)
@@ -699,18 +749,6 @@ def fill(taps, places, total, weights=None, offsets=(0,), spread=0.05):
     return blocks
 
 
-def inside_weights(lay, shape):
-    """Shares of Sin over the taps inside: a short channel from tap 0, three taps just
-    below CP, or flat."""
-    weights = np.full(lay.inside_count, 0.001)
-    if shape == "channel":
-        weights[:4] = (1.0, 0.6, 0.35, 0.2)
-    elif shape == "cp":
-        weights[lay.cp - 3:lay.cp] = (0.5, 0.7, 1.0)
-    else:
-        weights[:] = 1.0
-    return weights
-
 
 def one_strong(rng, places, share=300.0):
     """Weights with one random place far above the rest."""
@@ -749,9 +787,9 @@ class Sender:
         write_config(self.out, cfg)
         return cfg
 
-    def send(self, cfg, kind, pair, margins=None, rules=None, holds=()):
-        """Sends a block whose margins (left less right side) and rule must be as given, and
-        whose tests named in holds must not be over their tie."""
+    def send(self, cfg, kind, pair, margins=None, rules=None, holds=(), floor=None):
+        """Sends a block whose margins (left less right side), rule and floor must be as given,
+        and whose tests named in holds must not be over their tie."""
         power = pair[0].astype(np.int64) ** 2 + pair[1].astype(np.int64) ** 2
         ours = decision(cfg, power)
         for test, value in (margins or {}).items():
@@ -764,6 +802,9 @@ class Sender:
                 fail("%s block at N %d CP %d P %d: %s margin %d, built for at most 0"
                      % (kind, cfg["size"], cfg["cp"], cfg["precursor"], test,
                         ours["margin"][test]))
+        if floor is not None and ours["floor"] != floor:
+            fail("%s block at N %d CP %d P %d: the floor is the %s region, built for the %s"
+                 % (kind, cfg["size"], cfg["cp"], cfg["precursor"], ours["floor"], floor))
         if rules is not None and ours["rule"] not in rules:
             fail("%s block at N %d CP %d P %d LONG_RATIO %d: rule %d, built for %s, margins %s, "
                  "hit %s" % (kind, cfg["size"], cfg["cp"], cfg["precursor"], cfg["long_ratio"],
@@ -774,7 +815,7 @@ class Sender:
         self.blocks += 1
         return ours
 
-    def steps(self, cfg, kind, blocks, test, step, rules, holds=()):
+    def steps(self, cfg, kind, blocks, test, step, rules, holds=(), floor=None):
         """Sends blocks one step under the tie of a test, at it and one step over.
 
         blocks and rules are keyed by under, at and over. The block at the tie and
@@ -784,15 +825,12 @@ class Sender:
         seen = {}
         for edge, pair in blocks.items():
             ours = self.send(cfg, "%s_%s" % (kind, edge), pair, {test: margins[edge]}, rules[edge],
-                             holds)
+                             holds, floor)
             seen[edge] = outcome(ours)
         if "over" in seen and seen["at"] == seen["over"]:
             fail("%s at N %d CP %d P %d: the tie and one step over both give L %d flags %d"
                  % (kind, cfg["size"], cfg["cp"], cfg["precursor"], *seen["at"]))
 
-
-def edges(blocks, names=("under", "at", "over")):
-    return {name: block.pair() for name, block in zip(names, blocks)}
 
 
 # Head and echo tests
@@ -994,17 +1032,15 @@ def beyond_prefix_vectors(sender):
                     sender.steps(cfg, "head_" + shape, {"at": at, "over": over}, "head", inner - cp,
                                  {"at": AFTER_HEAD, "over": {4}})
 
-                # echo test. Without a channel inside, the tie passes the noise test unless a
-                # strong echo fails it.
+                # echo test. Without a channel inside, a quiet precursor window in the late
+                # region can leave Omega' not flat, so rule 5 may end the tie as well.
                 for long_ratio in (1, 0x18, 0xFF):
                     cfg = sender.config(n_log, cp_eighth, precursor, long_ratio)
                     for with_channel in (False, True):
                         at, over = echo_pair(rng, cfg, with_channel)
                         kind = "echo_channel" if with_channel else "echo_noise"
-                        noise_alone = not with_channel and long_ratio < 0xFF
                         sender.steps(cfg, kind, {"at": at, "over": over}, "echo", long_ratio,
-                                     {"at": {3} if noise_alone else {3} | AFTER_HEAD,
-                                      "over": {2}})
+                                     {"at": {3} | AFTER_HEAD, "over": {2}})
 
                 # energy placed at the end of Omega, past the prefix and as one echo
                 cfg = sender.config(n_log, cp_eighth, precursor,
@@ -1023,497 +1059,774 @@ def beyond_prefix_vectors(sender):
                     sender.send(cfg, name, pair)
 
 
-# Tail test
 
-def tail_blocks(rng, cfg, variant, stamp=None):
-    """Blocks with the tail one under 2 Sin, at it and one over.
+# Blocks against the floor
 
-    Omega' keeps the noise test true, so the tie ends in rule 3 unless a stamp
-    trips the echo or head test. At a tie of the tail test the excess test
-    holds whenever rules 2 to 4 fail, so no other rule can end it.
+LATE_PARTS = ("late_inner", "late_tail", "late_pre")
+
+
+def floor_block(rng, cfg, floor, level, means=None, check=True):
+    """A block with the floor regions, Omega' and the last N/16 taps near the floor's mean power.
+
+    The floor's mean per tap is level. With the late floor the middle region
+    sits within a factor of 1.25 of it. With the middle floor the late region
+    holds 4.3 to 4.6 times the middle's power, and where the late region meets
+    the tail the extra power goes to its other taps, so that the tail stays at
+    the floor mean. The first N/16 taps hold the floor mean as well, and the
+    rest of the taps inside are left at zero. means sets the mean of a part as
+    a multiple of level, and a late part set there leaves the late region as
+    set. With check, the floor test must pick the floor asked for by 2.5% or
+    more.
     """
     lay = Layout(cfg)
+    scale = dict(first=1.0, lead=0.0, head=1.0, gap=1.0, middle_head=1.0, middle=1.0,
+                 late_inner=1.0, late_tail=1.0, late_pre=1.0, last_tail=1.0, last_pre=1.0)
+    if floor == "late":
+        middle = rng.uniform(0.8, 1.25)
+        scale.update(middle_head=middle, middle=middle)
+    scale.update(means or {})
     taps = Taps(rng, cfg["size"])
-    count = len(lay.tail)
+    for name, factor in scale.items():
+        taps.noise_power(lay.parts[name], factor * level)
+
+    if floor == "middle" and not any(name in (means or {}) for name in LATE_PARTS):
+        hot = lay.parts["late_inner"] + lay.parts["late_pre"]
+        target = (rng.uniform(4.3, 4.6) * taps.power(lay.middle)
+                  - taps.power(lay.parts["late_tail"]))
+        for _ in range(100):
+            taps.noise_power(hot, target / len(hot))
+            if abs(taps.power(hot) / target - 1) < 0.01:
+                break
+        else:
+            fail("floor block at %s: no late region near %.0f" % (where(cfg), target))
+    if check:
+        late, middle = taps.power(lay.late), taps.power(lay.middle)
+        if (late > 0.975 * 4 * middle) if floor == "late" else (late < 1.025 * 4 * middle):
+            fail("floor block at %s: S1 %d and S2 %d do not pick the %s floor"
+                 % (where(cfg), late, middle, floor))
+    return taps
+
+
+def pair_decision(cfg, pair):
+    return decision(cfg, np.asarray(pair[0], dtype=np.int64) ** 2 +
+                    np.asarray(pair[1], dtype=np.int64) ** 2)
+
+
+def floor_part(lay, floor):
+    """The part of the floor region that takes an exact sum."""
+    return "middle" if floor == "middle" else lay.largest(LATE_PARTS)
+
+
+def floor_sum(taps, lay, floor):
+    return taps.power(lay.late if floor == "late" else lay.middle)
+
+
+def lead_weights(lay, shape):
+    """Shares of the power over the taps inside from N/16 to CP: a short channel from tap N/16,
+    which ends three taps before CP so that the hit stays below CP, three taps just below CP,
+    or flat."""
+    weights = np.full(len(lay.lead), 0.001)
+    if shape == "channel":
+        length = min(4, len(lay.lead) - 3)
+        weights[:length] = (1.0, 0.6, 0.35, 0.2)[:length]
+    elif shape == "cp":
+        weights[-3:] = (0.5, 0.7, 1.0)
+    else:
+        weights[:] = 1.0
+    return weights
+
+
+def first_weights(lay):
+    """A short channel from tap 0 over the first N/16 taps."""
+    weights = np.full(len(lay.first), 0.001)
+    weights[:4] = (1.0, 0.6, 0.35, 0.2)
+    return weights
+
+
+def set_sin(taps, lay, sin, shape):
+    """Puts the part of Sin that the first N/16 taps and the precursor window leave into the
+    taps from N/16 to CP."""
+    rest = int(sin) - taps.power(lay.first + lay.precursor)
+    return fill(taps, lay.lead, max(rest, 0), lead_weights(lay, shape))[0]
+
+
+def capacity(places):
+    """The largest sum that a fill over places can take: the two split taps take at most
+    ADJUST_CAP each and the others full scale."""
+    return 2 * ADJUST_CAP + (len(places) - 2) * POWER_CAP
+
+
+def tie(cfg, taps, test, places, weights=None, helper=None, spread=0.05):
+    """Blocks one step under the tie of a test, at it and one step over, by the exact power sum
+    over places, and the step of the margin.
+
+    The margin is linear in the sum over places and over the helper part, a part
+    of the floor, whose sum is moved up from its present value until the tie is
+    a whole number. Returns None and the reason when no block meets the tie.
+    """
+    places = list(places)
+    base = taps.copy()
+    base.clear(places)
+
+    def margin(block):
+        return decision(cfg, block.powers())["margin"][test]
+
+    def slope(block, part):
+        probe = block.copy()
+        probe.put(part[0], (1, 0))
+        return margin(probe) - margin(block)
+
+    if helper:
+        helper = list(helper)
+        total = base.power(helper)
+        base.clear(helper)
+        offset, unit, scale = margin(base), slope(base, helper), slope(base, places)
+        for _ in range(4 * abs(scale) + 1):
+            if scale and (offset + unit * total) % scale == 0:
+                break
+            total += 1
+        else:
+            return None, "no sum of the floor makes the tie whole"
+        base = fill(base, helper, total)[0]
+    offset, scale = margin(base), slope(base, places)
+    if scale == 0 or offset % scale:
+        return None, "the tie is not a whole sum"
+    total = -offset // scale
+    sign = 1 if scale > 0 else -1
+    if total < 1:
+        return None, "the tie needs a negative power sum"
+    if total + 1 > capacity(places):
+        return None, "the tie needs more than full scale"
+    blocks = fill(base, places, total, weights, (-sign, 0, sign), spread)
+    return dict(zip(("under", "at", "over"), (block.pair() for block in blocks))), abs(scale)
+
+
+def each_config(rng):
+    """Every size and prefix, with P = 0, an odd P, a P that is no multiple of 8 and P = CP."""
+    for n_log in range(4):
+        for cp_eighth in (0, 1):
+            size = 64 << n_log
+            cp = size // 8 if cp_eighth else size // 4
+            for precursor in precursors(rng, cp):
+                yield n_log, cp_eighth, precursor
+
+
+def where(cfg):
+    return "N %d CP %d P %d" % (cfg["size"], cfg["cp"], cfg["precursor"])
+
+
+# Tail test
+
+def tail_places(lay):
+    """The tail taps that take the tail's power: those past the late region when there are two
+    or more of them, and otherwise the whole tail."""
+    beyond = lay.parts["last_tail"]
+    return beyond if len(beyond) >= 2 else lay.tail
+
+
+def tail_floor_block(rng, cfg, floor, level, means=None):
+    """A floor block for a hot tail. When the tail lies in the late region, the floor is the
+    middle region and the late region is left at the floor mean, because the tail alone lifts
+    it over 4 S2."""
+    lay = Layout(cfg)
+    if tail_places(lay) is lay.tail:
+        if floor != "middle":
+            fail("hot tail at %s: the tail lies in the late region, so the floor is the middle"
+                 % where(cfg))
+        return floor_block(rng, cfg, floor, level,
+                           dict(dict.fromkeys(LATE_PARTS, 1.0), **(means or {})), check=False)
+    return floor_block(rng, cfg, floor, level, means)
+
+
+def tail_blocks(rng, cfg, variant, stamp=None, share=(0.75, 0.95)):
+    """Blocks with the tail one under 2 Sin, at it and one over.
+
+    Omega' sits near the floor mean, so it is flat, and Sin is a share of the
+    bound of the first condition of rule 3. Below 1 rule 3 ends the tie, and
+    above 1 the tail condition of rule 5 does, which needs far less tail power
+    than rule 1.
+    """
+    lay = Layout(cfg)
+    places = tail_places(lay)
+    floor = "middle" if places is lay.tail else str(rng.choice(["late", "middle"]))
     if variant == "full":
-        sin = int((count - 1.1) * POWER_CAP / 2)
+        sin = int((len(places) - 1.2) * POWER_CAP / 2)
         shape = "flat"
     else:
         sin = int(rng.uniform(1e7, 9e8))
         shape = str(rng.choice(["channel", "flat"]))
-    taps = fill(taps, lay.inside, sin, inside_weights(lay, shape))[0]
-    mean = sin / lay.inside_count * rng.uniform(0.15, 1.0)
-    taps.noise_power(lay.rest + lay.far, mean)
+    level = sin / (8 * lay.inside_count * rng.uniform(*share))
+    taps = tail_floor_block(rng, cfg, floor, level, dict(first=0.1, last_pre=0.1))
+    taps = set_sin(taps, lay, sin, shape)
     if stamp:
         stamp(taps, lay, sin)
-    weights = one_strong(rng, lay.tail) if variant == "single" else None
-    return edges(fill(taps, lay.tail, 2 * sin, weights, (-1, 0, 1),
-                      spread=0.01 if variant == "full" else 0.05))
+    weights = one_strong(rng, places) if variant == "single" else None
+    blocks, step = tie(cfg, taps, "tail", places, weights,
+                       spread=0.01 if variant == "full" else 0.05)
+    if blocks is None:
+        fail("tail test construction at %s: %s" % (where(cfg), step))
+    return blocks
 
 
 def echo_stamp(taps, lay, sin):
     """Omega' at a low mean and one echo 60 times above it."""
     mean = min(sin / lay.inside_count, POWER_CAP / 80) * taps.rng.uniform(0.2, 1.0)
-    taps.noise_power(lay.rest + lay.far, mean)
-    taps.set_power(int(taps.rng.choice(lay.rest + lay.far)), 60 * mean)
+    inner = [t for t in range(lay.cp, lay.inner_end)]
+    taps.noise_power(inner, mean)
+    taps.set_power(int(taps.rng.choice(inner)), 60 * mean)
 
 
 def head_stamp(taps, lay, sin):
-    """A hot head over a weak far region, which fails the noise test on its first condition."""
+    """A hot head over a quiet Omega', which is then not flat."""
     mean = sin / lay.inside_count / 40
-    taps.noise_power(lay.middle, mean)
-    taps.noise_power(lay.far, mean / 4)
+    taps.noise_power(range(lay.cp, lay.inner_end), mean)
     taps.noise_power(range(lay.cp, lay.head_end), 14 * mean)
 
 
 def tail_vectors(sender):
     """Tail test at its tie at every size, prefix and precursor, then against the echo and
-    head tests."""
+    head tests. At the tie the tail condition of rule 5 holds unless rule 3 does, and it has
+    the outcome of rule 1, so rule 3 takes the tie here."""
     rng = sender.rng
-    for n_log in range(4):
-        for cp_eighth in (0, 1):
-            size = 64 << n_log
-            cp = size // 8 if cp_eighth else size // 4
-            for precursor in precursors(rng, cp):
-                cfg = sender.config(n_log, cp_eighth, precursor, int(rng.choice([0, 0x18])))
-                for variant in ("single", "spread", "full"):
-                    sender.steps(cfg, "tail_" + variant, tail_blocks(rng, cfg, variant), "tail", 1,
-                                 {"under": {3}, "at": {3}, "over": {1}})
+    for n_log, cp_eighth, precursor in each_config(rng):
+        cfg = sender.config(n_log, cp_eighth, precursor, int(rng.choice([0, 0x18])))
+        for variant in ("single", "spread", "full"):
+            sender.steps(cfg, "tail_" + variant, tail_blocks(rng, cfg, variant), "tail", 1,
+                         {"under": {3}, "at": {3}, "over": {1}})
 
-                cfg = sender.config(n_log, cp_eighth, precursor, 0x18)
-                for name, stamp, rule in (("echo", echo_stamp, 2), ("head", head_stamp, 4)):
-                    blocks = tail_blocks(rng, cfg, "spread", stamp)
-                    del blocks["under"]
-                    sender.steps(cfg, "order_tail_" + name, blocks, "tail", 1,
-                                 {"at": {rule}, "over": {1}})
+        cfg = sender.config(n_log, cp_eighth, precursor, 0x18)
+        for name, stamp, rule in (("echo", echo_stamp, 2), ("head", head_stamp, 4)):
+            blocks = tail_blocks(rng, cfg, "spread", stamp)
+            del blocks["under"]
+            sender.steps(cfg, "order_tail_" + name, blocks, "tail", 1,
+                         {"at": {rule}, "over": {1}})
 
 
-# Noise test
+# Floor selection
 
-def noise_parts(rng, cfg, level, shape, head=False, tail=None):
-    """Far region, tail and the variants of Sin and of the rest of Omega' for the noise test.
+def floor_selection_blocks(rng, cfg, level):
+    """Blocks with S1 one under 4 S2, at it and one over.
 
-    Sfar is a multiple that makes both ties integer. Sin varies around 8 (CP + P)
-    Sfar / (N/4) and the rest of Omega' around (5 |Omega'| - N/2) Sfar / (N/2). With
-    head set, the rest of Omega' keeps the middle at the far mean and puts what is
-    left into the head, which then passes the head test.
+    Sin lies halfway between the ties of the first condition of rule 3 under S2
+    and under S1 = 4 S2, so rule 3 holds with S1 as the floor and fails with S2.
+    The largest late part is tuned and the others hold twice the middle's mean.
+    The head and the gap then set the mean of Omega' halfway between the bounds
+    that keep it flat under S2 and within the third condition under S1, 2.5 and
+    4/3 times the middle's mean.
     """
     lay = Layout(cfg)
-    quarter, inside, inner = lay.quarter, lay.inside_count, lay.inner
-    unit = math.lcm(quarter // math.gcd(quarter, 8 * inside),
-                    2 * quarter // math.gcd(2 * quarter, 5 * inner))
-    sfar = max(1, round(quarter * level / unit)) * unit
-    taps = fill(Taps(rng, cfg["size"]), lay.far, sfar)[0]
-    mean = sfar / quarter
-    sin_tie = 8 * inside * sfar // quarter
-    rest_tie = (5 * inner - 2 * quarter) * sfar // (2 * quarter)
-    if tail is None:
-        taps.noise_power(lay.tail, mean)
+    tuned = lay.largest(LATE_PARTS)
+    late = dict.fromkeys(LATE_PARTS, 2.0)
+    rest = len(lay.middle) + (4 * lay.quarter - 2.0 * (len(lay.late) - len(lay.parts[tuned]))
+                              if tuned == "late_inner" else 2.0 * len(lay.parts["late_inner"]))
+    near = len(lay.near)
+    head = max(0.0, ((4 / 3 + 2.5) / 2 * lay.inner - rest) / near) if near else 0.0
+    taps = floor_block(rng, cfg, "late", level,
+                       dict(late, head=head, gap=head, middle_head=1.0, middle=1.0))
+    sin = 2.5 * 8 * lay.inside_count * taps.power(lay.middle) / lay.quarter
+    taps = set_sin(taps, lay, sin, "channel")
+    return tie(cfg, taps, "floor", lay.parts[tuned])
+
+
+def floor_vectors(sender):
+    """The floor test S1 <= 4 S2 at its tie at every size, prefix and precursor."""
+    rng = sender.rng
+    for n_log, cp_eighth, precursor in each_config(rng):
+        cfg = sender.config(n_log, cp_eighth, precursor, 0)
+        blocks, step = floor_selection_blocks(rng, cfg, 10 ** rng.uniform(2, 4.5))
+        if blocks is None:
+            fail("floor test construction at %s: %s" % (where(cfg), step))
+        sender.steps(cfg, "floor", blocks, "floor", step,
+                     {"under": {3}, "at": {3}, "over": {5, 7, 8}}, ("flat", "noise_c", "noise_d"))
+
+
+# Rule 3
+
+def rule3_blocks(rng, cfg, floor, test, level, shape="channel", head=1.0):
+    """Blocks one step under the tie of a condition of rule 3, at it and one step over, with the
+    other conditions true under the given floor.
+
+    The condition's own part is tuned: the taps inside from N/16 for Sin, the
+    taps of Omega' before the middle region for Sinner, the first N/16 taps for
+    Sfirst. The third condition needs a thin Omega', so there the middle region
+    sits as low as the floor allows and the late power lies outside Omega'
+    where it can. head sets the head's mean as a multiple of the floor mean,
+    and with a hot head and the middle floor the late power lies outside
+    Omega' as well, so that Omega' can stay flat.
+    """
+    lay = Layout(cfg)
+    quarter, inside = lay.quarter, lay.inside_count
+    means = dict(head=head)
+    thin = test == "noise_c"
+    outside_late = False
+    if thin or (head != 1.0 and floor == "middle"):
+        inner = len(lay.parts["late_inner"])
+        beyond = len(lay.late) - inner
+        low = 0.05 if thin else 1.0
+        late = 1.0 if floor == "late" else 5.5
+        outside = (late * quarter - low * inner) / beyond if beyond else math.inf
+        if outside * level < POWER_CAP / 2:
+            means.update(late_inner=low, late_tail=outside, late_pre=outside)
+            outside_late = True
+    if thin:
+        means.update(gap=0.3)
+        if floor == "late":
+            means.update(middle=0.3, middle_head=0.3)
+    taps = floor_block(rng, cfg, floor, level, means)
+    sfar = floor_sum(taps, lay, floor)
+    if test != "noise_a":
+        # a hot tail must stay under 2 Sin
+        share = rng.uniform(0.75, 0.9) if outside_late else rng.uniform(0.5, 0.8)
+        taps = set_sin(taps, lay, share * 8 * inside * sfar / quarter, shape)
+    weights = None
+    if test == "noise_a":
+        weights = lead_weights(lay, shape)
+    elif test == "noise_d":
+        taps.noise_power(lay.lead, level * rng.uniform(0.5, 1.0))
+        weights = None if shape == "flat" else first_weights(lay)
+    places = {"noise_a": lay.lead, "noise_d": lay.first}.get(test, lay.near)
+    helper = None if test == "noise_d" else lay.parts[floor_part(lay, floor)]
+    return tie(cfg, taps, test, places, weights, helper)
+
+
+def joint_tie(cfg, taps, ties, helper):
+    """Blocks with two tests at their ties together and both one step over, by the exact sums
+    over their own places. ties holds (test, places, weights) for each, whose margins must
+    not depend on each other's places. The helper part takes the sum that makes both ties
+    whole."""
+    base = taps.copy()
+    for _, places, _ in ties:
+        base.clear(places)
+    helper = list(helper)
+    total = base.power(helper)
+    base.clear(helper)
+
+    def margin(block, test):
+        return decision(cfg, block.powers())["margin"][test]
+
+    def slope(block, test, part):
+        probe = block.copy()
+        probe.put(part[0], (1, 0))
+        return margin(probe, test) - margin(block, test)
+
+    terms = [(margin(base, test), slope(base, test, helper), slope(base, test, places))
+             for test, places, _ in ties]
+    for _ in range(4 * math.prod(abs(scale) for _, _, scale in terms) + 1):
+        if all(scale and (offset + unit * total) % scale == 0 for offset, unit, scale in terms):
+            break
+        total += 1
     else:
-        taps = fill(taps, lay.tail, int(tail * sin_tie))[0]
-
-    weights = inside_weights(lay, shape)
-    inside_parts = dict(zip(("under", "at", "over"), fill(taps, lay.inside, sin_tie, weights,
-                                                          (-1, 0, 1))))
-    inside_parts["low"] = fill(taps, lay.inside, int(0.7 * sin_tie), weights)[0]
-    inside_parts["high"] = fill(taps, lay.inside, 2 * sin_tie, weights)[0]
-
-    def rest_weights(total):
-        if not head:
-            return None
-        weights = np.ones(len(lay.rest))
-        share = (total / mean - len(lay.middle)) / len(lay.head_only)
-        weights[:len(lay.head_only)] = share
-        return weights
-
-    # a head mean between the least that passes the head test and the most that keeps the
-    # second condition true, with the middle and far region at the far mean
-    low = 0.7 * rest_tie
-    if head:
-        cp, count, middle = cfg["cp"], len(lay.head_only), len(lay.middle)
-        overlap = max(0, lay.head_end - lay.far_start)
-        floor = (3 * cp * (middle + quarter) - overlap * (inner + 2 * cp)) / (count * (inner - cp))
-        ceiling = (2.5 * inner - quarter - middle) / count
-        if floor >= ceiling:
-            fail("noise test construction: no hot head passes at N %d CP %d P %d"
-                 % (cfg["size"], cp, cfg["precursor"]))
-        low = ((floor + ceiling) / 2 * count + middle) * mean
-    rest_parts = dict(zip(("under", "at", "over"), fill(taps, lay.rest, rest_tie,
-                                                        rest_weights(rest_tie), (-1, 0, 1))))
-    rest_parts["low"] = fill(taps, lay.rest, int(low), rest_weights(low))[0]
-    rest_parts["high"] = fill(taps, lay.rest, int(1.5 * rest_tie), rest_weights(1.5 * rest_tie))[0]
-
-    def block(inside_part, rest_part):
-        taps = inside_parts[inside_part].copy()
-        taps.take(rest_parts[rest_part], lay.rest)
-        return taps.pair()
-    return block
+        return None, "no sum of the floor makes both ties whole"
+    base = fill(base, helper, total)[0]
+    blocks = {"at": base, "over": base.copy()}
+    steps = []
+    for test, places, weights in ties:
+        offset, scale = margin(base, test), slope(base, test, places)
+        if offset % scale:
+            return None, "the tie of %s is not a whole sum" % test
+        tie_total = -offset // scale
+        if tie_total < 1 or tie_total + 1 > capacity(places):
+            return None, "the tie of %s is out of range" % test
+        sign = 1 if scale > 0 else -1
+        blocks = {"at": fill(blocks["at"], places, tie_total, weights)[0],
+                  "over": fill(blocks["over"], places, tie_total + sign, weights)[0]}
+        steps.append(abs(scale))
+    return {edge: block.pair() for edge, block in blocks.items()}, steps
 
 
-NOISE_FAILS = {4, 5, 7, 8}
+def flat_noise_a_blocks(rng, cfg, floor, level, shape="channel"):
+    """The flat test and the first condition of rule 3 at their ties together, and both one
+    step over."""
+    lay = Layout(cfg)
+    taps = floor_block(rng, cfg, floor, level)
+    return joint_tie(cfg, taps, (("flat", lay.near, None),
+                                 ("noise_a", lay.lead, lead_weights(lay, shape))),
+                     lay.parts[floor_part(lay, floor)])
 
 
-def noise_vectors(sender):
-    """Noise test at the tie of each condition at every size, prefix and precursor, then
-    against the head and excess tests."""
+def one_true_blocks(rng, cfg, floor, level):
+    """Blocks with the flat test true and the first condition of rule 3 false, and the other
+    way round, each clear of its tie."""
+    lay = Layout(cfg)
+    blocks = {}
+    for name, near, sin in (("noise_a_true_flat_false", 10.0, 0.5), ("noise_a_false_flat_true",
+                                                                     1.0, 2.0)):
+        taps = floor_block(rng, cfg, floor, level, dict(head=near, gap=near))
+        sfar = floor_sum(taps, lay, floor)
+        taps = set_sin(taps, lay, sin * 8 * lay.inside_count * sfar / lay.quarter, "channel")
+        blocks[name] = taps.pair()
+    return blocks
+
+
+NOT_RULE3 = {"noise_a": {7, 8}, "flat": {5, 7, 8}, "noise_c": {5, 7, 8}, "noise_d": {7, 8}}
+
+
+def rule3_vectors(sender):
+    """Each condition of rule 3 at its tie at every size, prefix and precursor, under each
+    floor, then near full scale, and the first and last conditions against the head test."""
     rng = sender.rng
-    for n_log in range(4):
-        for cp_eighth in (0, 1):
-            size = 64 << n_log
-            cp = size // 8 if cp_eighth else size // 4
-            for precursor in precursors(rng, cp):
-                quarter = size // 4
-                a_step, b_step = quarter, 2 * quarter
+    for n_log, cp_eighth, precursor in each_config(rng):
+        for floor in ("late", "middle"):
+            cfg = sender.config(n_log, cp_eighth, precursor, 0)
+            for test in RULE3_TESTS:
+                others = tuple(name for name in RULE3_TESTS if name != test)
+                kind = "%s_%s" % (test, floor)
+                blocks, step = rule3_blocks(rng, cfg, floor, test, 10 ** rng.uniform(2, 4.5))
+                if blocks is None:
+                    sender.tally.left_out.append("%s at %s: %s" % (kind, where(cfg), step))
+                    continue
+                sender.steps(cfg, kind, blocks, test, step,
+                             {"under": {3}, "at": {3}, "over": NOT_RULE3[test]}, others, floor)
 
-                # each condition at its tie with the other true, both at once, and one alone
-                cfg = sender.config(n_log, cp_eighth, precursor, int(rng.choice([0, 0x18])))
-                block = noise_parts(rng, cfg, 10 ** rng.uniform(3, 5.5), "channel")
-                for edge, margin in (("under", -1), ("at", 0), ("over", 1)):
-                    rules = NOISE_FAILS if margin > 0 else {3}
-                    sender.send(cfg, "noise_a_" + edge, block(edge, "low"),
-                                {"noise_a": margin * a_step}, rules, ("noise_b", "noise_c"))
-                    sender.send(cfg, "noise_b_" + edge, block("low", edge),
-                                {"noise_b": margin * b_step}, rules, ("noise_a", "noise_c"))
-                sender.send(cfg, "noise_ab_at", block("at", "at"), {"noise_a": 0, "noise_b": 0},
-                            {3})
-                sender.send(cfg, "noise_ab_over", block("over", "over"),
-                            {"noise_a": a_step, "noise_b": b_step}, NOISE_FAILS, ("noise_c",))
-                sender.send(cfg, "noise_a_true_b_false", block("low", "high"), None, NOISE_FAILS,
-                            ("noise_a", "noise_c"))
-                sender.send(cfg, "noise_a_false_b_true", block("high", "low"), None, NOISE_FAILS,
-                            ("noise_b", "noise_c"))
+            # the flat test and the first condition together, then each alone false
+            for kind, level, shape in (("flat_noise_a", 10 ** rng.uniform(2, 4.5), "channel"),
+                                       ("full_flat_noise_a", POWER_CAP / 60, "flat")):
+                kind = "%s_%s" % (kind, floor)
+                blocks, steps = flat_noise_a_blocks(rng, cfg, floor, level, shape)
+                if blocks is None:
+                    sender.tally.left_out.append("%s at %s: %s" % (kind, where(cfg), steps))
+                    continue
+                sender.send(cfg, kind + "_at", blocks["at"], {"flat": 0, "noise_a": 0}, {3},
+                            ("noise_c", "noise_d"), floor)
+                sender.send(cfg, kind + "_over", blocks["over"],
+                            {"flat": steps[0], "noise_a": steps[1]}, {5, 6, 7, 8}, (), floor)
+            for name, pair in one_true_blocks(rng, cfg, floor, 10 ** rng.uniform(2, 4.5)).items():
+                holds = ("noise_a",) if name.startswith("noise_a_true") else ("flat",)
+                ours = sender.send(cfg, "%s_%s" % (name, floor), pair, None, {5, 6, 7, 8}, holds,
+                                   floor)
+                failed = "flat" if name.startswith("noise_a_true") else "noise_a"
+                if ours["margin"][failed] <= 0:
+                    fail("%s_%s at %s: %s holds" % (name, floor, where(cfg), failed))
 
-                # near full scale, with a flat channel inside
-                block = noise_parts(rng, cfg, POWER_CAP / 20, "flat")
-                sender.send(cfg, "full_noise_a_at", block("at", "low"), {"noise_a": 0}, {3})
-                sender.send(cfg, "full_noise_a_over", block("over", "low"), {"noise_a": a_step},
-                            NOISE_FAILS, ("noise_b", "noise_c"))
-                sender.send(cfg, "full_noise_b_at", block("low", "at"), {"noise_b": 0}, {3})
-                sender.send(cfg, "full_noise_b_over", block("low", "over"), {"noise_b": b_step},
-                            NOISE_FAILS, ("noise_a", "noise_c"))
-                sender.send(cfg, "full_noise_ab_at", block("at", "at"),
-                            {"noise_a": 0, "noise_b": 0}, {3})
+            # near full scale, with flat taps inside, at the tie and one step over
+            for test in ("noise_a", "flat", "noise_d"):
+                others = tuple(name for name in RULE3_TESTS if name != test)
+                kind = "full_%s_%s" % (test, floor)
+                blocks, step = rule3_blocks(rng, cfg, floor, test, POWER_CAP / 60, "flat")
+                if blocks is None:
+                    sender.tally.left_out.append("%s at %s: %s" % (kind, where(cfg), step))
+                    continue
+                sender.send(cfg, kind + "_at", blocks["at"], {test: 0}, {3}, others, floor)
+                sender.send(cfg, kind + "_over", blocks["over"], {test: step}, {5, 6, 7, 8},
+                            others, floor)
 
-                # noise test against the head test, then against the excess test
-                for name, ratio, rule, options in (("head", 0x18, 4, dict(head=True)),
-                                                   ("excess", 0, 5, dict(tail=1.2))):
-                    cfg = sender.config(n_log, cp_eighth, precursor, ratio)
-                    block = noise_parts(rng, cfg, 10 ** rng.uniform(3, 5), "channel", **options)
-                    for edge, margin in (("at", 0), ("over", 1)):
-                        rules = {rule} if margin else {3}
-                        sender.send(cfg, "order_noise_a_%s_%s" % (name, edge), block(edge, "low"),
-                                    {"noise_a": margin * a_step}, rules, ("noise_b", "noise_c"))
-                        sender.send(cfg, "order_noise_b_%s_%s" % (name, edge), block("low", edge),
-                                    {"noise_b": margin * b_step}, rules, ("noise_a", "noise_c"))
+            # against the head test: rule 3 first, rule 4 one step over
+            cfg = sender.config(n_log, cp_eighth, precursor, 0x18)
+            for test in ("noise_a", "noise_d"):
+                others = tuple(name for name in RULE3_TESTS if name != test)
+                kind = "order_%s_head_%s" % (test, floor)
+                for head in (4.0, 5.0, 3.5, 6.0):
+                    blocks, step = rule3_blocks(rng, cfg, floor, test, 10 ** rng.uniform(2, 4),
+                                                head=head)
+                    if blocks is None:
+                        break
+                    if all(pair_decision(cfg, pair)["margin"]["head"] > 0 and
+                           pair_decision(cfg, pair)["margin"]["flat"] <= 0
+                           for pair in blocks.values()):
+                        break
+                else:
+                    blocks, step = None, "no head mean passes the head test and keeps Omega' flat"
+                if blocks is None:
+                    sender.tally.left_out.append("%s at %s: %s" % (kind, where(cfg), step))
+                    continue
+                del blocks["under"]
+                sender.steps(cfg, kind, blocks, test, step, {"at": {3}, "over": {4}}, others,
+                             floor)
 
 
-# Excess test
+# Rule 5
 
-def excess_parts(rng, cfg, hit, location, level):
-    """Blocks one step under the tie of the excess test, at it and one step over.
+def excess_blocks(rng, cfg, floor, hit, level):
+    """Blocks one step under the tie of rule 5, at it and one step over.
 
-    Sin is the tuned sum, and the tie is at Sin = 2 (S_tail + S_rest) - K Sfar / (N/4)
-    with K = 2 |Omega| - N/2 - (CP + P). Sfar is a multiple that makes it an
-    integer. The power beyond the prefix sits in the tail or in the rest of
-    Omega', as one strong tap when the scan must find no hit.
+    Omega' before the middle region holds several times the floor mean, so
+    Omega' is not flat, and Sin is tuned: a short channel from tap 0, three taps
+    just below CP, or flat over every tap inside from tap 0. When the scan must
+    find no hit, one strong tap before the middle region raises Emax.
     """
     lay = Layout(cfg)
-    quarter, weight = lay.quarter, lay.far_weight
-    unit = quarter // math.gcd(quarter, weight) if weight else 1
-    sfar = max(1, round(quarter * level / unit)) * unit
-    taps = fill(Taps(rng, cfg["size"]), lay.far, sfar)[0]
-    target = rng.uniform(1e8, 8e8)
-    places = lay.tail if location == "tail" else lay.rest
-    quiet = lay.rest if location == "tail" else lay.tail
-    taps.noise_power(quiet, sfar / quarter)
-    weights = one_strong(rng, places, 3000.0) if hit == "none" else None
-    taps = fill(taps, places, int(target / 2), weights)[0]
-    sin_tie = 2 * taps.power(lay.tail + lay.rest) - weight * sfar // quarter
-    shape = {"none": "flat", "inside": "channel", "cp": "cp"}[hit]
-    return edges(fill(taps, lay.inside, sin_tie, inside_weights(lay, shape), (1, 0, -1)))
+    taps = floor_block(rng, cfg, floor, level, dict(head=0.0, gap=0.0))
+    hot = level * rng.uniform(8, 12) * len(lay.near)
+    weights = one_strong(rng, lay.near, 3000.0) if hit == "none" else None
+    taps = fill(taps, lay.near, int(hot), weights)[0]
+    helper = lay.parts[floor_part(lay, floor)]
+    if hit == "cp":
+        return tie(cfg, taps, "excess", lay.lead, lead_weights(lay, "cp"), helper)
+    places = lay.first + lay.lead
+    weights = None
+    if hit == "inside":
+        weights = np.concatenate([first_weights(lay), np.full(len(lay.lead), 0.001)])
+    return tie(cfg, taps, "excess", places, weights, helper)
 
 
-def negative_parts(rng, cfg):
-    """Excess-test blocks at the tie and a step either side, with both sides negative.
-
-    Both sides are negative at the tie once Omega less the far region holds a
-    lower mean than the far region. Both conditions of the noise test then
-    hold, so rule 3 decides these blocks.
-    """
+def flat_excess_blocks(rng, cfg, floor, level):
+    """Blocks at the tie of the flat test and a step either side, with the condition of rule 5
+    true and the first N/16 taps three times over the last N/16 and twice the floor, so that
+    rule 3 fails."""
     lay = Layout(cfg)
-    quarter, weight, inside = lay.quarter, lay.far_weight, lay.inside_count
-    unit = quarter // math.gcd(quarter, weight) if weight else 1
-    sfar = max(1, round(quarter * 10 ** rng.uniform(4, 7) / unit)) * unit
-    taps = fill(Taps(rng, cfg["size"]), lay.far, sfar)[0]
-    beyond = lay.tail + lay.rest
-    target = (3 * lay.size / 4 - 5 * inside / 4) * sfar / quarter
-    taps.noise_power(beyond, target / len(beyond), spread=0.02)
-    sin_tie = 2 * taps.power(beyond) - weight * sfar // quarter
-    return edges(fill(taps, lay.inside, sin_tie, inside_weights(lay, "flat"), (1, 0, -1)))
+    taps = floor_block(rng, cfg, floor, level)
+    sfar = floor_sum(taps, lay, floor)
+    taps = fill(taps, lay.first, 3 * (taps.power(lay.last) + 2 * sfar), first_weights(lay))[0]
+    taps.noise_power(lay.lead, level)
+    return tie(cfg, taps, "flat", lay.near, None, lay.parts[floor_part(lay, floor)])
 
 
 def one_side_negative(rng, cfg, side):
-    """One side of the excess test negative: the right side under a hot rest of Omega', which
-    fails the noise test and passes the excess test, or the left side under a strong channel,
-    which fails both."""
+    """One side of the rule 5 test below zero: the right side, with Sin under (CP + P) Sfar / (N/4)
+    and Omega' not flat, which rule 5 takes, or the left side, with Omega' below the floor
+    mean and a strong channel inside, which the scan takes."""
     lay = Layout(cfg)
-    taps = Taps(rng, cfg["size"])
-    mean = 10 ** rng.uniform(3, 6)
-    taps.noise_power(lay.far, mean, spread=0.02)
+    level = 10 ** rng.uniform(3, 5)
     if side == "right":
-        taps.noise_power(lay.tail, mean)
-        taps.noise_power(lay.rest, 1.3 * (2.5 * lay.inner - lay.quarter) / len(lay.rest) * mean)
-        taps.noise_power(lay.inside, mean / 2)
-    else:
-        taps.noise_power(lay.tail + lay.rest, mean / 2)
-        taps = fill(taps, lay.inside, int(12 * lay.inside_count * mean),
-                    inside_weights(lay, "channel"))[0]
+        taps = floor_block(rng, cfg, "late", level,
+                           dict(first=0.2, last_pre=0.2, late_pre=0.2, head=10.0, gap=10.0))
+        sfar = floor_sum(taps, lay, "late")
+        return set_sin(taps, lay, 0.5 * lay.inside_count * sfar / lay.quarter, "flat").pair()
+    taps = floor_block(rng, cfg, "late", level, dict(head=0.3, gap=0.3))
+    taps = set_sin(taps, lay, 12 * lay.inside_count * level, "channel")
     return taps.pair()
 
 
+EXCESS_HITS = (("none", 6), ("inside", 8), ("cp", 7))
+
+
 def excess_vectors(sender):
-    """Excess test at its tie at every size, prefix and precursor, with and without a hit."""
+    """Rule 5 at its tie at every size, prefix and precursor, under each floor, with and without
+    a hit, then the flat test at its tie with rule 5's condition true, and one side of it
+    below zero."""
     rng = sender.rng
-    for n_log in range(4):
-        for cp_eighth in (0, 1):
-            size = 64 << n_log
-            cp = size // 8 if cp_eighth else size // 4
-            for precursor in precursors(rng, cp):
-                quarter = size // 4
+    for n_log, cp_eighth, precursor in each_config(rng):
+        quarter = (64 << n_log) // 4
+        for floor in ("late", "middle"):
+            cfg = sender.config(n_log, cp_eighth, precursor, 0)
+            for hit, rule in EXCESS_HITS:
+                kind = "excess_%s_%s" % ("no_hit" if hit == "none" else "hit_" + hit, floor)
+                blocks, step = excess_blocks(rng, cfg, floor, hit, 10 ** rng.uniform(2, 4))
+                if blocks is None:
+                    fail("%s construction at %s: %s" % (kind, where(cfg), step))
+                sender.steps(cfg, kind, blocks, "excess", step,
+                             {"under": {rule}, "at": {rule}, "over": {5}}, (), floor)
 
-                # the power beyond the prefix in the tail, or in the rest of Omega' with the
-                # echo and head tests off
-                for hit, rule in (("none", 6), ("inside", 8), ("cp", 7)):
-                    location = str(rng.choice(["tail", "rest"]))
-                    ratio = int(rng.choice([0x18, 0xFF, int(rng.integers(2, 256))]))
-                    cfg = sender.config(n_log, cp_eighth, precursor,
-                                        ratio if location == "tail" else 0)
-                    blocks = excess_parts(rng, cfg, hit, location, 10 ** rng.uniform(2, 4))
-                    name = "excess_no_hit" if hit == "none" else "excess_hit_" + hit
-                    sender.steps(cfg, name, blocks, "excess", quarter,
-                                 {"under": {rule}, "at": {rule}, "over": {5}}, ("plain",))
+            kind = "excess_flat_" + floor
+            blocks, step = flat_excess_blocks(rng, cfg, floor, 10 ** rng.uniform(2, 4))
+            if blocks is None:
+                fail("%s construction at %s: %s" % (kind, where(cfg), step))
+            for edge, pair in blocks.items():
+                ours = sender.send(cfg, "%s_%s" % (kind, edge), pair,
+                                   {"flat": {"under": -2, "at": 0, "over": 2}[edge] * quarter},
+                                   {5} if edge == "over" else {7, 8}, (), floor)
+                if ours["margin"]["excess"] <= 0:
+                    fail("%s_%s at %s: rule 5's condition does not hold" % (kind, edge, where(cfg)))
 
-                # both sides negative, then one side alone
-                cfg = sender.config(n_log, cp_eighth, precursor, int(rng.choice([0, 0x18])))
-                margins = {"under": -quarter, "at": 0, "over": quarter}
-                for edge, pair in negative_parts(rng, cfg).items():
-                    ours = sender.send(cfg, "excess_negative_" + edge, pair,
-                                       {"excess": margins[edge]}, {3})
-                    if not all(side < 0 for side in ours["sides"]["excess"]):
-                        fail("excess_negative_%s: sides %s" % (edge, ours["sides"]["excess"]))
-                for side, ratio, rules in (("right", 0, {5}), ("left", 0x18, {6, 7, 8})):
-                    cfg = sender.config(n_log, cp_eighth, precursor, ratio)
-                    name = "excess_%s_negative" % side
-                    ours = sender.send(cfg, name, one_side_negative(rng, cfg, side), None, rules)
-                    left, right = ours["sides"]["excess"]
-                    negative = right if side == "right" else left
-                    if not negative < 0 < left + right - negative:
-                        fail("%s: sides %d and %d" % (name, left, right))
+        for side, rules in (("right", {5}), ("left", {6, 7, 8})):
+            cfg = sender.config(n_log, cp_eighth, precursor, 0)
+            name = "excess_%s_negative" % side
+            ours = sender.send(cfg, name, one_side_negative(rng, cfg, side), None, rules)
+            left, right = ours["sides"]["excess"]
+            negative = right if side == "right" else left
+            if not negative < 0 < left + right - negative:
+                fail("%s: sides %d and %d" % (name, left, right))
+
+
+def head_excess_blocks(rng, cfg, level):
+    """Blocks at the tie of the head test and one step over, with rule 5 true: the gap holds
+    three times the middle's mean, which is the floor, the late region over four times the
+    middle's power, and the head is tuned."""
+    lay = Layout(cfg)
+    taps = floor_block(rng, cfg, "middle", level, dict(gap=3.0))
+    taps = set_sin(taps, lay, 2 * lay.inside_count * level, "channel")
+    helper = [name for name in ("gap", "late_inner", "middle") if len(lay.parts[name]) >= 2][0]
+    return tie(cfg, taps, "head", lay.parts["head"], None, lay.parts[helper])
 
 
 def head_excess_vectors(sender):
-    """Head test at its tie with the excess test true: a channel inside that fails the noise
-    test, and a tail that carries more than half of Sin."""
+    """Head test at its tie with rule 5 true, at every size, prefix and precursor."""
     rng = sender.rng
-    for n_log in range(4):
-        for cp_eighth in (0, 1):
-            size = 64 << n_log
-            cp = size // 8 if cp_eighth else size // 4
-            for precursor in precursors(rng, cp):
-                cfg = sender.config(n_log, cp_eighth, precursor, 0x18)
-                lay = Layout(cfg)
-                at, over = [Taps.of(rng, pair) for pair in head_pair(rng, cfg, "flat", False)]
-                sin = 10 * lay.inside_count * at.power(lay.far) // lay.quarter
-                outer = fill(at, lay.inside, sin, inside_weights(lay, "channel"))[0]
-                outer = fill(outer, lay.tail, int(1.5 * sin))[0]
-                for block in (at, over):
-                    block.take(outer, lay.inside + lay.tail)
-                sender.steps(cfg, "order_head_excess", {"at": at.pair(), "over": over.pair()},
-                             "head", lay.inner - cp, {"at": {5}, "over": {4}})
+    for n_log, cp_eighth, precursor in each_config(rng):
+        cfg = sender.config(n_log, cp_eighth, precursor, 0x18)
+        blocks, step = head_excess_blocks(rng, cfg, 10 ** rng.uniform(2, 4))
+        if blocks is None:
+            fail("order_head_excess construction at %s: %s" % (where(cfg), step))
+        del blocks["under"]
+        if pair_decision(cfg, blocks["at"])["margin"]["flat"] <= 0:
+            sender.tally.left_out.append("order_head_excess at %s: Omega' is flat at the head "
+                                         "test's tie" % where(cfg))
+            continue
+        sender.steps(cfg, "order_head_excess", blocks, "head", step, {"at": {5}, "over": {4}})
 
 
-# Third condition of the noise test
+# Rule 5, tail condition
 
-def noise_c_parts(rng, cfg, level, shape="channel", head=False, plain=False):
-    """Blocks one step under the tie of the third condition of the noise test, at it and one
-    step over, with the first two conditions true.
+def sin_places(lay, hit):
+    """Places and weights that carry Sin, for a scan with no hit, a hit below CP or a hit at
+    CP."""
+    if hit == "cp":
+        return lay.lead, lead_weights(lay, "cp")
+    if hit == "inside":
+        return lay.first + lay.lead, np.concatenate([first_weights(lay),
+                                                     np.full(len(lay.lead), 0.001)])
+    return lay.first + lay.lead, None
 
-    With Srest the sum over Omega' less the far region, the tie is at
-    Srest = (|Omega'| - N/2) Sfar / (N/2), and Sfar is a multiple that makes it an
-    integer. Srest steps by one, so the margin steps by N/2. At the tie the second
-    condition holds with room to spare, and Sin sits below the tie of the first. With
-    head set, the head carries most of Srest and passes the head test. With plain
-    set, Sin is below Snoise, which fails the first condition of the excess test.
+
+def hot_tail(taps, lay, total, weights=None, spread=0.05):
+    """The block with its tail places filled so that the whole tail holds total."""
+    places = tail_places(lay)
+    rest = taps.power([t for t in lay.tail if t not in places])
+    return fill(taps, places, int(total - rest), weights, spread=spread)[0]
+
+
+def tail_excess_blocks(rng, cfg, floor, hit, level):
+    """Blocks one step under the tie of the tail condition of rule 5, at it and one step over.
+
+    Omega' is flat, so the other condition cannot hold, and Sin is tuned. The
+    tail holds about half of Sin, and Sin lies above the bound of the first
+    condition of rule 3, so rule 3 fails. With the late floor and the tail in
+    the late region the floor holds the tail, and rule 3 fails on its third
+    condition instead: the late region is mostly tail, and Omega' and the
+    middle region sit below a third of the floor mean. When the scan must find
+    no hit, the tail's power goes to one tap and Sin is spread.
     """
     lay = Layout(cfg)
-    quarter, inner, inside = lay.quarter, lay.inner, lay.inside_count
-    spare = inner - 2 * quarter
-    unit = 2 * quarter // math.gcd(2 * quarter, spare)
-    sfar = max(1, round(quarter * level / unit)) * unit
-    taps = fill(Taps(rng, cfg["size"]), lay.far, sfar)[0]
-    rest_tie = spare * sfar // (2 * quarter)
-    taps.noise_power(lay.tail, sfar / (2 * quarter) * rng.uniform(0.5, 1.0))
-
-    if plain:
-        snoise = sfar + rest_tie + taps.power(lay.tail)
-        sin = int(rng.uniform(0.4, 0.8) * snoise)
+    places = tail_places(lay)
+    quarter, inside = lay.quarter, lay.inside_count
+    sin_at, weights = sin_places(lay, hit)
+    tail_weights = one_strong(rng, places) if hit == "none" else None
+    if places is lay.tail and floor == "late":
+        quiet = dict(head=0.2, gap=0.2, middle_head=0.0, middle=0.0, late_inner=0.2,
+                     late_tail=0.0, late_pre=0.2)
+        taps = floor_block(rng, cfg, "late", level, quiet, check=False)
+        taps = hot_tail(taps, lay, 0.8 * quarter * level, tail_weights)
+        taps.noise_power(lay.middle, 0.28 * taps.power(lay.late) / len(lay.middle), 0.03)
+        helper = lay.parts[lay.largest(("late_inner", "late_pre"))]
     else:
-        sin = int(rng.uniform(0.3, 0.9) * 8 * inside * sfar / quarter)
-        sin = min(sin, int(0.8 * POWER_CAP * inside))
-    taps = fill(taps, lay.inside, sin, inside_weights(lay, shape))[0]
-
-    weights = None
-    if head:
-        # a head sum three quarters of the way from the head test's tie to all of Srest,
-        # whose gap is a fraction of a per cent near the end of the range
-        cp = cfg["cp"]
-        least = 3 * cp * (sfar + rest_tie) / (inner + 2 * cp)
-        share = rest_tie - (rest_tie - least) / 4
-        weights = np.full(len(lay.rest), (rest_tie - share) / len(lay.middle))
-        weights[:len(lay.head_only)] = share / len(lay.head_only)
-    return edges(fill(taps, lay.rest, rest_tie, weights, (1, 0, -1)))
+        taps = tail_floor_block(rng, cfg, floor, level)
+        sfar = floor_sum(taps, lay, floor)
+        above = inside * sfar / quarter
+        sin = rng.uniform(1.3, 2.5) * 8 * above
+        taps = hot_tail(taps, lay, (sin - above + sfar / 2) / 2, tail_weights)
+        helper = lay.parts[floor_part(lay, floor)]
+    return tie(cfg, taps, "excess_tail", sin_at, weights, helper)
 
 
-def head_beats_noise_c(cfg):
-    """Whether the head test can pass at the tie of the third condition: all of Srest in
-    the head must beat the head test's tie, (|Omega'| - N/2) (|Omega'| - CP) > 6 CP N/4."""
+def tail_rule3_blocks(rng, cfg, floor, level):
+    """Blocks one step under the tie of the first condition of rule 3, at it and one step over,
+    with the tail condition of rule 5 true: the tail holds 5 to 8 times (CP + P) Sfar / (N/4)."""
     lay = Layout(cfg)
-    return (lay.inner - 2 * lay.quarter) * (lay.inner - lay.cp) > 6 * lay.cp * lay.quarter
+    if tail_places(lay) is lay.tail and floor == "late":
+        if lay.parts["last_tail"]:
+            return None, "one tail tap lies past the late region, and the block needs two"
+        return None, ("the late floor holds the tail, and the tail condition then needs Sin "
+                      "below the tie of the first condition")
+    taps = tail_floor_block(rng, cfg, floor, level)
+    sfar = floor_sum(taps, lay, floor)
+    above = lay.inside_count * sfar / lay.quarter
+    taps = hot_tail(taps, lay, rng.uniform(5, 8) * above + sfar / 4)
+    return tie(cfg, taps, "noise_a", lay.lead, lead_weights(lay, "channel"),
+               lay.parts[floor_part(lay, floor)])
 
 
-def noise_c_limit_blocks(rng, cfg):
-    """The tie of the third condition and the nearest block under it where |Omega'| <= N/2.
-
-    Sfar |Omega'| then never exceeds 2 Sinner N/4, because Sinner >= Sfar. At
-    |Omega'| = N/2 the tie holds whenever Srest is zero, and one step under is a
-    single tap of power 1 in Srest. Below N/2 the tie needs Sinner = 0, and the
-    first condition and the tail test then need every tap at zero. The nearest
-    block under it is a single tap of power 1 in the far region.
-    """
+def tail_head_blocks(rng, cfg, level):
+    """Blocks at the tie of the head test and one step over, with the tail condition of rule 5
+    true and Sin above the bound of the first condition of rule 3. The floor is the late
+    region unless the tail lies in it."""
     lay = Layout(cfg)
-    taps = Taps(rng, cfg["size"])
-    if lay.inner == 2 * lay.quarter:
-        taps = fill(taps, lay.far, int(lay.quarter * 10 ** rng.uniform(3, 5)))[0]
-        taps.noise_power(lay.tail, taps.power(lay.far) / lay.quarter)
-        sin = int(rng.uniform(0.3, 0.9) * 8 * lay.inside_count * taps.power(lay.far)
-                  / lay.quarter)
-        taps = fill(taps, lay.inside, sin, inside_weights(lay, "channel"))[0]
-        under = taps.copy()
-        under.put(int(rng.choice(lay.rest)), (1, 0))
-        return {"under": under.pair(), "at": taps.pair()}, -2 * lay.quarter
-    under = taps.copy()
-    under.put(int(rng.choice(lay.far)), (1, 0))
-    return {"under": under.pair(), "at": taps.pair()}, lay.inner - 2 * lay.quarter
+    floor = "middle" if tail_places(lay) is lay.tail else "late"
+    taps = tail_floor_block(rng, cfg, floor, level)
+    sfar = floor_sum(taps, lay, floor)
+    above = lay.inside_count * sfar / lay.quarter
+    sin = rng.uniform(1.3, 2.0) * 8 * above
+    taps = set_sin(taps, lay, sin, "channel")
+    taps = hot_tail(taps, lay, min(rng.uniform(1.5, 2.5) * (sin - above + sfar / 2) / 2,
+                                   1.8 * sin))
+    helper = [name for name in ("gap", "late_inner", "middle") if len(lay.parts[name]) >= 2][0]
+    blocks, step = tie(cfg, taps, "head", lay.parts["head"], None, lay.parts[helper])
+    return blocks, step, floor
 
 
-def noise_c_vectors(sender):
-    """Third condition of the noise test at its tie at every size, prefix and precursor, then
-    against the head test and against the excess test on Snoise > Sin."""
+def full_tail_excess_blocks(rng, cfg):
+    """Blocks at the tie of the tail condition of rule 5 and a step either side, with the tail
+    places near full scale and Sin spread over the taps inside."""
+    lay = Layout(cfg)
+    places = tail_places(lay)
+    floor = "middle" if places is lay.tail else "late"
+    taps = tail_floor_block(rng, cfg, floor, POWER_CAP / 400)
+    taps = fill(taps, places, int((len(places) - 1.2) * POWER_CAP), spread=0.01)[0]
+    blocks, step = tie(cfg, taps, "excess_tail", lay.first + lay.lead, None,
+                       lay.parts[floor_part(lay, floor)], spread=0.01)
+    return blocks, step, floor
+
+
+def holds_tail_excess(cfg, kind, blocks, edges):
+    """Fails unless the tail condition of rule 5 holds in the named blocks."""
+    for edge in edges:
+        margin = pair_decision(cfg, blocks[edge])["margin"]["excess_tail"]
+        if margin <= 0:
+            fail("%s_%s at %s: the tail condition does not hold (margin %d)"
+                 % (kind, edge, where(cfg), margin))
+
+
+TAIL_EXCESS_HITS = (("none", 6), ("inside", 8), ("cp", 7))
+
+
+def tail_excess_vectors(sender):
+    """The tail condition of rule 5 at its tie at every size, prefix and precursor, under each
+    floor, ahead of the scan with and without a hit, then against rules 1, 3 and 4, and near
+    full scale."""
     rng = sender.rng
-    for n_log in range(4):
-        for cp_eighth in (0, 1):
-            size = 64 << n_log
-            cp = size // 8 if cp_eighth else size // 4
-            for precursor in precursors(rng, cp):
-                quarter = size // 4
-                step = 2 * quarter
-                where = "N %d CP %d P %d" % (size, cp, precursor)
+    for n_log, cp_eighth, precursor in each_config(rng):
+        for floor in ("late", "middle"):
+            cfg = sender.config(n_log, cp_eighth, precursor, 0)
+            for hit, rule in TAIL_EXCESS_HITS:
+                kind = "excess_tail_%s_%s" % ("no_hit" if hit == "none" else "hit_" + hit, floor)
+                blocks, step = tail_excess_blocks(rng, cfg, floor, hit, 10 ** rng.uniform(2, 4))
+                if blocks is None:
+                    fail("%s construction at %s: %s" % (kind, where(cfg), step))
+                sender.steps(cfg, kind, blocks, "excess_tail", step,
+                             {"under": {rule}, "at": {rule}, "over": {5}}, ("flat",), floor)
 
-                if size - precursor - size // 16 - cp <= 2 * quarter:
-                    # a lone tap of power 1 trips the echo test, so both tests beyond are off
-                    cfg = sender.config(n_log, cp_eighth, precursor, 0)
-                    blocks, margin = noise_c_limit_blocks(rng, cfg)
-                    for edge, value in (("under", margin), ("at", 0)):
-                        sender.send(cfg, "noise_c_" + edge, blocks[edge], {"noise_c": value}, {3},
-                                    ("noise_a", "noise_b"))
-                    sender.tally.left_out.append(
-                        "noise_c_over, full_noise_c, order_noise_c_head and order_noise_c_plain "
-                        "at %s: |Omega'| <= N/2" % where)
-                    continue
+            # rule 3 first, rule 5 one step over
+            kind = "order_noise_a_excess_tail_" + floor
+            blocks, step = tail_rule3_blocks(rng, cfg, floor, 10 ** rng.uniform(2, 4))
+            if blocks is None:
+                sender.tally.left_out.append("%s at %s: %s" % (kind, where(cfg), step))
+            else:
+                holds_tail_excess(cfg, kind, blocks, blocks)
+                sender.steps(cfg, kind, blocks, "noise_a", step,
+                             {"under": {3}, "at": {3}, "over": {5}},
+                             ("flat", "noise_c", "noise_d"), floor)
 
-                cfg = sender.config(n_log, cp_eighth, precursor, int(rng.choice([0, 0x18])))
-                blocks = noise_c_parts(rng, cfg, 10 ** rng.uniform(3, 5.5))
-                sender.steps(cfg, "noise_c", blocks, "noise_c", step,
-                             {"under": {3}, "at": {3}, "over": NOISE_FAILS},
-                             ("noise_a", "noise_b"))
+        # rule 1 at its tie over rule 5. Both give L = CP with EXCESS, so only the
+        # generator's own rule tells them apart.
+        cfg = sender.config(n_log, cp_eighth, precursor, 0)
+        blocks = tail_blocks(rng, cfg, "spread", share=(1.5, 2.5))
+        holds_tail_excess(cfg, "order_tail_excess_tail", blocks, ("at",))
+        sender.send(cfg, "order_tail_excess_tail_at", blocks["at"], {"tail": 0}, {5}, ("flat",))
+        sender.send(cfg, "order_tail_excess_tail_over", blocks["over"], {"tail": 1}, {1})
 
-                # near full scale, with a flat channel inside
-                blocks = noise_c_parts(rng, cfg, POWER_CAP / 3, "flat")
-                del blocks["under"]
-                sender.steps(cfg, "full_noise_c", blocks, "noise_c", step,
-                             {"at": {3}, "over": NOISE_FAILS}, ("noise_a", "noise_b"))
+        # rule 5 at the head test's tie, rule 4 one step over
+        cfg = sender.config(n_log, cp_eighth, precursor, 0x18)
+        blocks, step, floor = tail_head_blocks(rng, cfg, 10 ** rng.uniform(2, 4))
+        kind = "order_head_excess_tail"
+        if blocks is None:
+            fail("%s construction at %s: %s" % (kind, where(cfg), step))
+        del blocks["under"]
+        holds_tail_excess(cfg, kind, blocks, blocks)
+        if any(pair_decision(cfg, pair)["margin"]["flat"] > 0 for pair in blocks.values()):
+            sender.tally.left_out.append("%s at %s: Omega' is not flat at the head test's tie"
+                                         % (kind, where(cfg)))
+        else:
+            sender.steps(cfg, kind, blocks, "head", step, {"at": {5}, "over": {4}}, ("flat",),
+                         floor)
 
-                # against the head test, which can only pass here with a long Omega'
-                if head_beats_noise_c(cfg):
-                    cfg = sender.config(n_log, cp_eighth, precursor, 0x18)
-                    blocks = noise_c_parts(rng, cfg, 10 ** rng.uniform(3, 5), head=True)
-                    del blocks["under"]
-                    sender.steps(cfg, "order_noise_c_head", blocks, "noise_c", step,
-                                 {"at": {3}, "over": {4}}, ("noise_a", "noise_b"))
-                else:
-                    sender.tally.left_out.append(
-                        "order_noise_c_head at %s: (|Omega'| - N/2) (|Omega'| - CP) "
-                        "<= 6 CP N/4" % where)
-
-                # against the excess test on Snoise > Sin alone
-                cfg = sender.config(n_log, cp_eighth, precursor, 0)
-                blocks = noise_c_parts(rng, cfg, 10 ** rng.uniform(3, 5), plain=True)
-                del blocks["under"]
-                sender.steps(cfg, "order_noise_c_plain", blocks, "noise_c", step,
-                             {"at": {3}, "over": {5}}, ("noise_a", "noise_b", "excess"))
-
-
-# Excess test on Snoise > Sin
-
-def plain_parts(rng, cfg, hit, level):
-    """Blocks with Sin one over Snoise, equal to it and one under, where the noise test
-    fails on its third condition and the first condition of the excess test is false.
-
-    Omega' less the far region stays under the third condition's tie, so the far
-    region holds most of Snoise. When the scan must find no hit, one strong tap of
-    the far region raises Emax.
-    """
-    lay = Layout(cfg)
-    quarter = lay.quarter
-    weights = one_strong(rng, lay.far) if hit == "none" else None
-    taps = fill(Taps(rng, cfg["size"]), lay.far, int(quarter * level), weights)[0]
-    sfar = taps.power(lay.far)
-    rest = rng.uniform(0.1, 0.8) * (lay.inner - 2 * quarter) * sfar / (2 * quarter)
-    taps.noise_power(lay.rest, rest / len(lay.rest), spread=0.02)
-    taps.noise_power(lay.tail, sfar / quarter * rng.uniform(0.2, 1.0))
-    snoise = taps.power(lay.rest + lay.far + lay.tail)
-    shape = {"none": "flat", "inside": "channel", "cp": "cp"}[hit]
-    return edges(fill(taps, lay.inside, snoise, inside_weights(lay, shape), (1, 0, -1)))
-
-
-def plain_vectors(sender):
-    """Excess test on Snoise > Sin at its tie at every size, prefix and precursor, with and
-    without a hit, where its first condition is false.
-
-    With the first condition false, Snoise > Sin gives Snoise N/4 < (2 |Omega| - CP - P)
-    Sfar, so the second condition of the noise test holds, and the first holds unless
-    9 (CP + P) < 2 |Omega|. Where |Omega'| <= N/2 the third holds as well, rule 3 takes
-    every such block, and the group is left out.
-    """
-    rng = sender.rng
-    for n_log in range(4):
-        for cp_eighth in (0, 1):
-            size = 64 << n_log
-            cp = size // 8 if cp_eighth else size // 4
-            for precursor in precursors(rng, cp):
-                if size - precursor - size // 16 - cp <= size // 2:
-                    sender.tally.left_out.append(
-                        "excess_plain at N %d CP %d P %d: |Omega'| <= N/2 and "
-                        "9 (CP + P) >= 2 |Omega|" % (size, cp, precursor))
-                    continue
-                for hit, rule in (("none", 6), ("inside", 8), ("cp", 7)):
-                    ratio = 0 if hit == "none" else int(rng.choice([0, 0x18]))
-                    cfg = sender.config(n_log, cp_eighth, precursor, ratio)
-                    level = 10 ** rng.uniform(3, 6.5)
-                    blocks = plain_parts(rng, cfg, hit, level)
-                    name = "excess_plain_no_hit" if hit == "none" else "excess_plain_hit_" + hit
-                    sender.steps(cfg, name, blocks, "plain", 1,
-                                 {"under": {rule}, "at": {rule}, "over": {5}}, ("excess",))
+        # near full scale
+        cfg = sender.config(n_log, cp_eighth, precursor, 0)
+        blocks, step, floor = full_tail_excess_blocks(rng, cfg)
+        kind = "full_excess_tail"
+        if blocks is None:
+            sender.tally.left_out.append("%s at %s: %s" % (kind, where(cfg), step))
+            continue
+        sender.steps(cfg, kind, blocks, "excess_tail", step,
+                     {"under": {6, 7, 8}, "at": {6, 7, 8}, "over": {5}}, ("flat",), floor)
 
 
 # Full-scale blocks
@@ -1522,12 +1835,12 @@ FULL_SCALE = [-MANT_MAX - 1, MANT_MAX]
 
 
 def full_vectors(sender):
-    """Every combination of the parts of a block (inside, tail, far region, head outside the
-    far region and middle) at zero or at full scale.
+    """Every combination of the parts of a block at zero or at full scale at N = 512, and 48
+    combinations at each smaller N.
 
-    P = 0 and P = CP take every mantissa at -32768. A third P takes 32767 or a mix
-    of the two for each part. Blocks that the echo or head test decides are sent
-    again with LONG_RATIO at 0.
+    P = 0 and P = CP take every mantissa at -32768. A third P takes 32767 or a
+    mix of the two for each part, on 48 combinations. Blocks that the echo or
+    head test decides are sent again with LONG_RATIO at 0.
     """
     rng = sender.rng
     for n_log in range(4):
@@ -1537,17 +1850,18 @@ def full_vectors(sender):
             for precursor in (0, precursors(rng, cp)[2], cp):
                 cfg = dict(size=size, cp=cp, precursor=precursor)
                 lay = Layout(cfg)
-                parts = [lay.inside, lay.tail, lay.far, lay.head_only, lay.middle]
+                parts, masks = part_masks(lay)
+                corner = precursor in (0, cp)
+                if n_log < 3 or not corner:
+                    masks = sorted(int(mask) for mask in rng.choice(masks, 48, replace=False))
                 blocks = []
-                for mask in range(1 << len(parts)):
-                    if any(mask >> index & 1 and not part for index, part in enumerate(parts)):
-                        continue
+                for mask in masks:
                     taps = Taps(rng, size)
-                    for index, part in enumerate(parts):
+                    for index, name in enumerate(parts):
                         if not mask >> index & 1:
                             continue
-                        pattern = "min" if precursor in (0, cp) else rng.choice(["max", "mix"])
-                        for tap in part:
+                        pattern = "min" if corner else rng.choice(["max", "mix"])
+                        for tap in lay.parts[name]:
                             if pattern == "min":
                                 taps.h_i[tap] = taps.h_q[tap] = -MANT_MAX - 1
                             elif pattern == "max":
@@ -1559,8 +1873,7 @@ def full_vectors(sender):
                 cfg = sender.config(n_log, cp_eighth, precursor, 0xFF)
                 again = []
                 for pair in blocks:
-                    ours = sender.send(cfg, "full_scale" if precursor in (0, cp) else "full_mixed",
-                                       pair)
+                    ours = sender.send(cfg, "full_scale" if corner else "full_mixed", pair)
                     if ours["rule"] in (2, 4):
                         again.append(pair)
                 if again:
@@ -1661,8 +1974,8 @@ def link_run_vectors(out, rng, tally, link_start):
 def tapdet_vectors(seed, path):
     blocks = 0
     tally = DecisionTally()
-    rng, rule_rng, tail_rng, noise_rng, excess_rng, order_rng, full_rng, noise_c_rng, \
-        plain_rng = [np.random.default_rng(seed + k) for k in range(9)]
+    (rng, rule_rng, tail_rng, rule3_rng, excess_rng, order_rng, full_rng, floor_rng,
+     tail_excess_rng) = [np.random.default_rng(seed + k) for k in range(9)]
     with open(path, "w") as out:
         out.write("# tce_tapdet vectors from gen_unit_vectors.py\n")
 
@@ -1729,12 +2042,12 @@ def tapdet_vectors(seed, path):
 
         # one generator for each later group, so that a change to one leaves the others alone
         for section, group_rng, group in (("tail", tail_rng, tail_vectors),
-                                          ("noise", noise_rng, noise_vectors),
-                                          ("excess", excess_rng, excess_vectors),
-                                          ("head and excess", order_rng, head_excess_vectors),
-                                          ("full scale", full_rng, full_vectors),
-                                          ("noise third condition", noise_c_rng, noise_c_vectors),
-                                          ("excess on Snoise > Sin", plain_rng, plain_vectors)):
+                                          ("floor", floor_rng, floor_vectors),
+                                          ("rule 3", rule3_rng, rule3_vectors),
+                                          ("rule 5", excess_rng, excess_vectors),
+                                          ("head and rule 5", order_rng, head_excess_vectors),
+                                          ("rule 5 tail", tail_excess_rng, tail_excess_vectors),
+                                          ("full scale", full_rng, full_vectors)):
             tally.section = section
             sender = Sender(out, group_rng, tally, blocks)
             group(sender)
@@ -1755,3 +2068,4 @@ def main():
 
 if __name__ == "__main__":
     main()
+

@@ -404,9 +404,13 @@ def signal_level(sin, e_h):
 
 
 def regions(size, cp, precursor):
-    """End of the head, end of the inner region and start of the far region."""
-    inner_end = size - precursor - size // 16
-    return 2 * cp, inner_end, inner_end - size // 4
+    """End of the head and end of the inner region."""
+    return 2 * cp, size - precursor - size // 16
+
+
+def floor_regions(size):
+    """Start of the middle region, start and end of the late region (fixed taps)."""
+    return 7 * size // 16, 11 * size // 16, 15 * size // 16
 
 
 def decide(stats, size, cp, precursor, lmin, long_ratio):
@@ -414,24 +418,29 @@ def decide(stats, size, cp, precursor, lmin, long_ratio):
 
     The figures are exact integers in the bit-accurate model and floats in the
     double model: snoise, sin, inner (Sinner), head (Shead), inner_max (Xmax),
-    far (Sfar) and hit (None when the scan has none).
+    late (S1), middle (S2), first (Sfirst), last (Slast) and hit (None when
+    the scan has none). The floor Sfar is S1 unless S1 exceeds 4 S2.
     """
     quarter = size // 4
     inside = cp + precursor
-    omega = size - precursor - cp
     inner = size - precursor - size // 16 - cp
-    snoise, sin, sinner, sfar = stats["snoise"], stats["sin"], stats["inner"], stats["far"]
+    snoise, sin, sinner = stats["snoise"], stats["sin"], stats["inner"]
     xmax, hit = stats["inner_max"], stats["hit"]
+    sfar = stats["late"] if stats["late"] <= 4 * stats["middle"] else stats["middle"]
+    flat = 2 * sinner * quarter <= 5 * inner * sfar
+    inside_above = sin * quarter - inside * sfar
     if snoise - sinner > 2 * sin:
         return cp, FLAG_EXCESS
     if long_ratio and xmax * (inner - 1) > long_ratio * (sinner - xmax):
         return cp, FLAG_LONG
-    if (sin * quarter <= 8 * inside * sfar and 2 * sinner * quarter <= 5 * inner * sfar
-            and sfar * inner <= 2 * sinner * quarter):
+    if (flat and sin * quarter <= 8 * inside * sfar and sfar * inner <= 3 * sinner * quarter
+            and stats["first"] <= stats["last"] + 2 * sfar):
         return lmin, FLAG_NOISE_ONLY
     if long_ratio and stats["head"] * (inner + 2 * cp) > 3 * cp * sinner:
         return cp, FLAG_LONG
-    if 2 * (snoise * quarter - omega * sfar) > sin * quarter - inside * sfar or snoise > sin:
+    if not flat and 4 * (sinner * quarter - inner * sfar) > inside_above:
+        return cp, FLAG_EXCESS
+    if 2 * ((snoise - sinner) * quarter - size // 16 * sfar) > inside_above:
         return cp, FLAG_EXCESS
     if hit is None:
         return lmin, FLAG_NOISE_ONLY
@@ -443,14 +452,18 @@ def decide(stats, size, cp, precursor, lmin, long_ratio):
 def block_stats(power, size, cp, precursor):
     """Sums, maxima and the scan hit of one block of tap powers."""
     noise = power[cp:size - precursor]
-    head_end, inner_end, far_start = regions(size, cp, precursor)
+    head_end, inner_end = regions(size, cp, precursor)
+    middle, late, late_end = floor_regions(size)
+    edge = size // 16
     emax = noise.max()
     e3 = power[0:cp - 2] + power[1:cp - 1] + power[2:cp]
     hits = np.flatnonzero(e3 > 3 * emax)
     snoise = noise.sum()
     return dict(emax=emax, snoise=snoise, sin=power.sum() - snoise,
                 head=power[cp:head_end].sum(), inner=power[cp:inner_end].sum(),
-                inner_max=power[cp:inner_end].max(), far=power[far_start:inner_end].sum(),
+                inner_max=power[cp:inner_end].max(), late=power[late:late_end].sum(),
+                middle=power[middle:late].sum(), first=power[:edge].sum(),
+                last=power[size - edge:].sum(),
                 hit=int(hits[-1]) + 3 if len(hits) else None)
 
 

@@ -58,7 +58,7 @@ def profile_power(taps):
 
 
 def channel_taps(rng, nrx, nss, taps, size, offset=0, extra=None, equal=False, delays=None,
-                 powers=None):
+                 powers=None, mean_power=False):
     """Rayleigh impulse responses (nrx, nss, size), advanced by `offset` samples.
 
     A positive offset moves the first taps to the end of the response, as a
@@ -66,7 +66,8 @@ def channel_taps(rng, nrx, nss, taps, size, offset=0, extra=None, equal=False, d
     every link has `taps` equal real taps of the same total power instead.
     With `delays` the Rayleigh taps sit at those delays, with mean powers in
     the ratio of `powers` (equal unless given) and a total of one, and
-    `taps` is not used.
+    `taps` is not used. With `mean_power` every tap keeps its mean power
+    and takes a random phase, so that no link is in a fade.
     """
     if delays is not None:
         positions = np.asarray(delays, dtype=int)
@@ -80,6 +81,8 @@ def channel_taps(rng, nrx, nss, taps, size, offset=0, extra=None, equal=False, d
     count = len(positions)
     if power is None:
         gains = np.full((nrx, nss, count), np.sqrt(1.0 / count), dtype=complex)
+    elif mean_power:
+        gains = np.sqrt(power) * np.exp(2j * np.pi * rng.random((nrx, nss, count)))
     else:
         shape = (nrx, nss, count)
         gains = rng.standard_normal(shape) + 1j * rng.standard_normal(shape)
