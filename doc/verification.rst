@@ -203,8 +203,8 @@ which the block must ignore.
 Case files
 ----------
 
-The testbench reads ``builds``, ``seed``, ``watchdog`` and ``known_issue``.
-The other keys belong to the generator.
+The runner reads ``builds``, ``seed``, ``watchdog`` and ``known_issue``.
+The other keys belong to the generator, which also reads ``known_issue``.
 
 .. list-table::
    :header-rows: 1
@@ -218,7 +218,9 @@ The other keys belong to the generator.
    * - ``watchdog``
      - cycle limit of the run, 2,000,000 when absent
    * - ``known_issue``
-     - the case runs and is reported, but its failure does not fail CI
+     - why the model misses the case's own ``expect_links``. A miss is then
+       recorded instead of failing generation, and the case runs as any
+       other (see "Running")
    * - ``description``
      - what the case is for
    * - ``steps``
@@ -273,7 +275,8 @@ The other keys belong to the generator.
    * - ``packet``
      - ``kind`` (``channel``, ``noise``, ``railed``, ``tones``),
        ``channel`` (``taps``, ``offset``, ``extra`` as [delay, amplitude]
-       pairs, ``equal``, ``delays``, ``powers``), ``snr_db``, ``backoff``,
+       pairs, ``equal``, ``delays``, ``powers``, ``mean_power``),
+       ``snr_db``, ``backoff``,
        ``rms``, ``interferers``
        (``tones``, ``level_db``, ``signs``, ``antennas``), ``erase``
        (``antenna``, ``symbols``, ``tones`` or ``fraction``, ``except``),
@@ -320,7 +323,9 @@ The other keys belong to the generator.
        ``every[0]`` in ``every[1]``). ``equal`` gives every link ``taps``
        equal real taps. ``delays`` puts the Rayleigh taps at those delays
        instead of the profile, with mean powers in the ratio of ``powers``
-       (equal unless given) and a total of one. ``weak`` replaces every
+       (equal unless given) and a total of one. ``mean_power`` gives every
+       Rayleigh tap exactly its mean power and a random phase instead, so
+       that no link is in a fade. ``weak`` replaces every
        sample of the listed antennas with Gaussian noise of ``rms`` LSB
        (0.25 unless given) in I and in Q, rounded to integers.
        ``expect_flagged`` (four counts before the header's saturation),
@@ -329,13 +334,18 @@ The other keys belong to the generator.
        generation fail unless the model flags and raises that many tones
        on each antenna and ends exactly those links with NO_TONES.
    * - ``expect_links``
-     - ``flags``, ``taps``, ``taps_max``
+     - ``flags``, ``flags_not``, ``taps``, ``taps_max``
      - makes generation fail unless every link of the last packet step's
        estimate carries exactly the flag ``flags`` (``LONG``, ``EXCESS``,
        ``NOISE_ONLY``, ``NO_TONES`` or ``none``, or ``LONG_OR_EXCESS`` for
-       LONG, EXCESS or both), has L equal to ``taps`` (a number, ``cp`` or
+       LONG, EXCESS or both), carries none of the flags in ``flags_not``
+       (one name or a list), has L equal to ``taps`` (a number, ``cp`` or
        ``lmin``) and has L no larger than ``taps_max``. Each key is checked
-       only when given, and the failure lists every link that misses.
+       only when given, and the failure lists every link that misses. For
+       example, ``"flags_not": "NOISE_ONLY"`` passes links with no flag,
+       LONG or EXCESS. In a case with ``known_issue`` the miss goes into
+       the script as a comment and into ``misses.txt`` next to it, and
+       generation goes on.
    * - ``random_packets``
      - ``count``, ``n_log``, ``jammed``
      - configurations, tone maps and training drawn from the seed, one
@@ -410,10 +420,10 @@ Test cases
 ----------
 
 Every case names its builds and describes itself in its ``description`` key.
-The 146 cases in ``dv/tests/cases`` make 274 runs, 123 on the default build,
-81 on the ``EXCISION_EN`` = 0 build and 70 on the ``NUM_BANKS`` = 1 build.
+The 150 cases in ``dv/tests/cases`` make 278 runs, 125 on the default build,
+83 on the ``EXCISION_EN`` = 0 build and 70 on the ``NUM_BANKS`` = 1 build.
 With the model self-test, ``tb_xform`` and ``tb_tapdet``, ``make test``
-makes 277 runs. The table groups the cases by the part of the interface
+makes 281 runs. The table groups the cases by the part of the interface
 specification they exercise.
 
 ``tb_tapdet`` replays inverse blocks that ``dv/tests/gen_unit_vectors.py``
@@ -455,7 +465,8 @@ exist in a configuration and the reason. Seed 1 gives 4,711 blocks and
    * - Algorithm corners
      - ``noise_only``, ``noise_alone_decision``, ``long_channel``,
        ``long_channel_dense``, ``long_channel_far``,
-       ``long_channel_precursor``, ``short_channel_guard_band``,
+       ``long_channel_precursor``, ``long_channel_open_precursor``,
+       ``weak_channel_decision``, ``short_channel_guard_band``,
        ``corner_precursor_wrap``,
        ``corner_all_saturated``, ``saturation_threshold``,
        ``erased_antenna``, ``interferers``, ``interferers_no_excision``,
@@ -464,9 +475,11 @@ exist in a configuration and the reason. Seed 1 gives 4,711 blocks and
      - the tap decision and its flags, LONG with L = CP on every link of a
        4x4 packet whose taps run past the prefix at 10 and 30 dB, LONG or
        EXCESS with L = CP on every link of channels of 2.5 and 4 CP (40
-       and 32 equal taps at N = 64, 256 and 320 at N = 512), Lmin with
+       and 32 equal taps at N = 64, 256 and 320 at N = 512), and of 2 and
+       2.5 CP with PRECURSOR = CP/2 and CP, Lmin with
        NOISE_ONLY on every link of noise alone at N = 64 and 512, both
-       prefixes and P = 0 and CP, no flag
+       prefixes and P = 0 and CP, no NOISE_ONLY on any link of the three
+       profiles at 0 dB with every tap at its mean power, no flag
        and L of 12 or less on every link of a clean 5-tap channel on the
        standard maps of 512 and 256 tones, LONG with L = CP for an echo at
        tap 40 with PRECURSOR = CP and EXCESS with L = CP for a channel
@@ -606,6 +619,31 @@ exist in a configuration and the reason. Seed 1 gives 4,711 blocks and
        highest block rate of a 4x4 packet, the credit holding jobs back
        in 12 packets in a row, and holds against an idle engine input with
        the latency limit (see "Unit contracts")
+
+``weak_channel_decision`` and ``long_channel_open_precursor`` run on the
+default build, and each has a ``_no_excision`` version with the same seed
+for the ``EXCISION_EN`` = 0 build, because excision changes their outputs.
+``weak_channel_decision`` sends one packet of each profile at 0 dB with
+every tap at its mean power, at N = 64 and 512 on the standard maps with P
+= 0 and CP, and requires that no link is NOISE_ONLY.
+``long_channel_open_precursor`` sends channels of 2 CP and 2.5 CP equal
+taps at 10 and 30 dB with PRECURSOR = CP/2 and CP, at N = 64 on the
+standard map and at N = 512 on tones 6 to 250, and requires LONG or EXCESS
+with L = CP on every link.
+
+A link leaves rule 3 only when Sfirst exceeds Slast + 2 Sfar, and three
+cases have a link on the wrong side of that test. With seed 193 the model
+flags two links of the 12-tap packets NOISE_ONLY with L = 1, on both builds.
+For link 6 at N = 64 with P = CP, Sfirst - Slast is 1.02 times 2 Sfar in
+the first iteration and 0.99 and 0.94 times it in the second and third, so
+the link falls to rule 3 after the first. Link 12 at N = 512 with P = CP is
+flagged in every iteration, at 0.81 times 2 Sfar in the first and 0.42 to
+0.45 times in the last. With seed 192 ``noise_alone_decision`` ends link 5
+of its first packet (N = 64, CP = 16, P = 0) with L = 6 and no flag. Noise
+alone gives it Sfirst - Slast of 1.13 times 2 Sfar in the third iteration,
+so rule 3 does not apply and the scan decides. The three cases are known
+issues. They still run on the RTL, and a run ends as KNOWN only when every
+check passes.
 
 ``clear_meets_event`` puts a clear on every edge around an event, with
 every bit checked. With a stray beat accepted at edge t, a CLEAR_COUNTERS or
@@ -1064,6 +1102,35 @@ it prints only the jammed-tone detector's tables, and with ``--weak-antenna``
 only the tables of an antenna that carries almost nothing and of antennas
 with noise alone, with ``--channels`` packets per point.
 
+``make test`` runs ``scripts/run_tests.py``, which builds the testbenches,
+generates the vectors of every case and runs each case on each of its
+builds. Every run ends with one of three results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - When
+   * - PASS
+     - The testbench made at least one check, every check passed and every
+       latency figure is within its limit. In a case with ``known_issue``
+       whose expectation held, the detail says that the known issue did not
+       show, so its entry can be removed.
+   * - KNOWN
+     - The run passed as above, but the model missed the case's own
+       ``expect_links`` and the case names a ``known_issue``. The detail
+       gives the first miss and the known issue.
+   * - FAIL
+     - Anything else, such as a failed check, the watchdog, an assertion, a
+       crash, a wall-clock time-out, a build or generation error, or a miss
+       in a case without ``known_issue``.
+
+A known issue excuses only the model's expectation, so a case with one is
+still compared with the model beat for beat and a failed run is a FAIL.
+The closing line counts KNOWN runs as passed, only a FAIL makes ``make
+test`` fail, and ``test/summary.json`` in the build folder lists every run
+with its result and detail.
+
 Acceptance runs
 ---------------
 
@@ -1281,9 +1348,9 @@ Verilator counts ``case`` items and ``else if`` arms as line points, so they
 show in the line figure. It puts no point on a continuous assignment, so
 lines written as ``assign`` fall outside both figures.
 
-Only passing runs count. A failing run ends at ``$fatal`` before Verilator
-writes its file, and a failing run of a ``known_issue`` case is listed as not
-counted. The target fails when lines or branches are below 90% after the
+Only runs that end as PASS count. A failing run ends at ``$fatal`` before
+Verilator writes its file, and a KNOWN run writes its file but is listed as
+not counted. The target fails when lines or branches are below 90% after the
 exclusions, when a cover point is not hit, when a test run fails, when a
 passing run left no coverage file, or when an exclusion no longer matches its
 source line or any point.

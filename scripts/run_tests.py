@@ -199,11 +199,12 @@ class Runner:
                                        self.args.timeout, self.root, self.env)
             if code != 0:
                 reason = "timed out" if code is None else f"exit {code}"
-                return None, f"vector generation failed ({reason})"
-        for needed in ("script.txt", "expected.txt"):
+                return None, [], f"vector generation failed ({reason})"
+        for needed in ("script.txt", "expected.txt", "misses.txt"):
             if not (out / needed).is_file():
-                return None, f"vector generation wrote no {needed}"
-        return out, ""
+                return None, [], f"vector generation wrote no {needed}"
+        misses = (out / "misses.txt").read_text().splitlines()
+        return out, misses, ""
 
     def generate_unit_vectors(self):
         script = self.root / "dv/tests/gen_unit_vectors.py"
@@ -217,7 +218,7 @@ class Runner:
         return ""
 
     # Simulation runs
-    def simulate(self, name, binary, plusargs, known=""):
+    def simulate(self, name, binary, plusargs, known="", misses=()):
         if self.stopping:
             return
         seed = plusargs.get("seed", 1)
@@ -232,12 +233,12 @@ class Runner:
         code, output = run_command([str(binary)] + arguments,
                                    self.build / "test" / "runs" / f"{name.replace('/', '.')}.log",
                                    self.args.timeout, self.root, self.env)
-        result = self.judge(name, code, output, known)
+        result = self.judge(name, code, output, known, misses)
         result.seconds = round(time.monotonic() - started, 1)
         result.log = str(self.build / "test" / "runs" / f"{name.replace('/', '.')}.log")
         self.record(result)
 
-    def judge(self, name, code, output, known):
+    def judge(self, name, code, output, known="", misses=()):
         lines = output.splitlines()
         closing = None
         latencies = []
@@ -273,9 +274,17 @@ class Runner:
         else:
             status, detail, category = "PASS", f"{closing[0]} checks", ""
         detail += figures
-        if status == "FAIL" and known:
+
+        # A known issue never excuses a failed run
+        if status == "PASS" and misses and known:
             status = "KNOWN"
-            detail += f"  (known issue: {known})"
+            count = f" (first of {len(misses)})" if len(misses) > 1 else ""
+            detail += f", expectation missed on the model{count}: {misses[0]}  (known issue: {known})"
+        elif status == "PASS" and misses:
+            status, category = "FAIL", "setup"
+            detail += f", expectation missed on the model with no known issue: {misses[0]}"
+        elif status == "PASS" and known:
+            detail += f", known issue did not show, so its entry can be removed  (known issue: {known})"
         return Result(name, status, detail, category, known)
 
     # Whole run
@@ -362,17 +371,14 @@ class Runner:
         if binary is None:
             self.record(Result(name, "FAIL", error, "build"))
             return
-        vectors, error = generate_future.result()
+        vectors, misses, error = generate_future.result()
         known = spec.get("known_issue", "")
-        if vectors is None and known:
-            self.record(Result(name, "KNOWN", f"{error}  (known issue: {known})", "setup", known))
-            return
         if vectors is None:
-            self.record(Result(name, "FAIL", error, "setup"))
+            self.record(Result(name, "FAIL", error, "setup", known))
             return
         plusargs = {"case": os.path.relpath(vectors, self.root), "seed": spec["seed"],
                     "watchdog": spec.get("watchdog", self.args.watchdog)}
-        self.simulate(name, binary, plusargs, spec.get("known_issue", ""))
+        self.simulate(name, binary, plusargs, known, misses)
 
     def finish(self):
         failed = [result for result in self.results if result.status == "FAIL"]

@@ -72,6 +72,7 @@ class Generator:
         self.bank_doubt = False
         self.last_packet = None
         self.last_label = ""
+        self.misses = []
 
     # Script lines
 
@@ -901,7 +902,8 @@ class Generator:
         chan = step.get("channel", {})
         response = stim.channel_taps(self.rng, cfg.nrx, cfg.nss, chan.get("taps", 5), cfg.size,
                                      chan.get("offset", 0), chan.get("extra"), chan.get("equal", False),
-                                     chan.get("delays"), chan.get("powers"))
+                                     chan.get("delays"), chan.get("powers"),
+                                     chan.get("mean_power", False))
         erase = np.zeros((cfg.nsym, 4, cfg.size), dtype=bool)
         for spec in step.get("erase", []):
             symbols = spec.get("symbols", list(range(cfg.nsym)))
@@ -1114,9 +1116,13 @@ class Generator:
     def op_expect_links(self, step):
         """Fails the case unless every link of the last packet step's estimate is as the step says.
 
+        A case with `known_issue` records a miss in `misses` and in the script
+        instead, and goes on, so that its packets still reach the testbench.
+
         `flags` names the one flag that every link carries (LONG, EXCESS,
         NOISE_ONLY or NO_TONES), or `none`. With `LONG_OR_EXCESS` every link
-        carries LONG, EXCESS or both, and no other flag. `taps` is the L of
+        carries LONG, EXCESS or both, and no other flag. `flags_not` names a
+        flag, or a list of them, that no link carries. `taps` is the L of
         every link (a number, `cp` or `lmin`) and `taps_max` its upper bound.
         """
         packet = self.last_packet
@@ -1131,6 +1137,12 @@ class Generator:
         if step.get("flags", "none") not in names:
             raise CaseError("expect_links: no flag named %s" % step["flags"])
         wanted_flags = names[step["flags"]] if "flags" in step else None
+        barred = step.get("flags_not", [])
+        if isinstance(barred, str):
+            barred = [barred]
+        if not all(name in LINK_FLAGS for name in barred):
+            raise CaseError("expect_links: flags_not takes %s, not %s" % (", ".join(LINK_FLAGS), barred))
+        barred_bits = sum(LINK_FLAGS[name] for name in set(barred))
         wanted_taps = step.get("taps")
         if wanted_taps == "cp":
             wanted_taps = cfg.cp
@@ -1141,14 +1153,20 @@ class Generator:
         misses = []
         for index, link in enumerate(links):
             good = wanted_flags is None or link["flags"] in wanted_flags
+            good = good and not link["flags"] & barred_bits
             good = good and (wanted_taps is None or link["taps"] == wanted_taps)
             good = good and (most is None or link["taps"] <= most)
             if not good:
                 misses.append("link %d L %d flags %s" % (index, link["taps"],
                                                          flag_names(link["flags"])))
         if misses:
-            raise CaseError("packet %s: %d of %d links miss expect_links: %s"
-                            % (label, len(misses), len(links), ", ".join(misses)))
+            text = "packet %s: %d of %d links miss expect_links: %s" % (
+                label, len(misses), len(links), ", ".join(misses))
+            if not self.case.get("known_issue"):
+                raise CaseError(text)
+            self.misses.append(text)
+            self.comment("known issue, " + text)
+            return
         self.comment("packet %s L per link %s, flags %s" % (
             label, [link["taps"] for link in links],
             " ".join(flag_names(link["flags"]) for link in links)))
@@ -1502,10 +1520,11 @@ def render_expected(entries):
 
 
 def generate(case):
-    """Script and expected packets, which must agree on every build of the case.
+    """Script, expected packets and expect_links misses, which must agree on every build.
 
     The detector marks of a packet are those it reaches on every build, since
-    a build without excision runs no detector.
+    a build without excision runs no detector. Only a case with `known_issue`
+    can return misses.
     """
     builds = case.get("builds", ["default"])
     results = []
@@ -1519,13 +1538,14 @@ def generate(case):
         results.append(("\n".join(gen.lines) + "\n", render_expected(plain)))
         if expected is None:
             expected = gen.expected
+            misses = gen.misses
         else:
             for entry, other in zip(expected, gen.expected):
                 entry["marks"] = [mark for mark in entry["marks"] if mark in other["marks"]]
     for build, result in zip(builds[1:], results[1:]):
         if result != results[0]:
             raise CaseError("build %s expects other results than build %s" % (build, builds[0]))
-    return results[0][0], render_expected(expected)
+    return results[0][0], render_expected(expected), misses
 
 
 def main(argv=None):
@@ -1536,15 +1556,21 @@ def main(argv=None):
     with open(args.case) as handle:
         case = json.load(handle)
     try:
-        script, expected = generate(case)
+        script, expected, misses = generate(case)
     except CaseError as error:
         print("%s: %s" % (args.case, error), file=sys.stderr)
         return 1
+    for miss in misses:
+        print("%s: known issue, %s" % (args.case, miss))
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "script.txt"), "w") as handle:
         handle.write(script)
     with open(os.path.join(args.out, "expected.txt"), "w") as handle:
         handle.write(expected)
+
+    # One line per miss, and an empty file when nothing missed
+    with open(os.path.join(args.out, "misses.txt"), "w") as handle:
+        handle.write("".join(miss + "\n" for miss in misses))
     return 0
 
 
