@@ -8,7 +8,8 @@ sequencer one. The jammed-tone detector was reviewed as a change of the
 architecture before it was built, and a reading before release checked how
 the block was signed off. The tap decision beyond the prefix was changed after
 release runs on the model, and the changed rules were reviewed before the RTL
-followed them. Each row gives the failing case, its severity, the
+followed them. Its floor, noise test and excess test were changed once more
+after further model runs. Each row gives the failing case, its severity, the
 fix (or the reason for none) and the test or run that covers it. Test names are case files in ``dv/tests/cases`` run by
 ``make test``, the unit testbenches ``tb_xform`` and ``tb_tapdet``, or the
 named make target. A figure in a failing case was worked out by the reviewers
@@ -657,7 +658,8 @@ of the change, and D6 to D9 weaknesses that the change leaves as they were.
        region as well as the head. With 40 equal taps at N = 64, CP = 16
        and 10 dB, 21 of 40 links fell to NOISE_ONLY.
      - low
-     - Fixed later by the excess test against the far region (D10).
+     - Fixed later by the excess test (D10), whose floor now comes from
+       the fixed middle and late regions (D24).
      - ``long_channel_far``
    * - D7
      - Noise alone with P = CP. At N = 64, CP = 16, about a quarter of the
@@ -695,7 +697,8 @@ interface specification). The first version was tried on the model over
 reader who had not written them, with the requirements and the
 specification alone. Rows D10 and D11 are the faults, D12 to D14 faults of
 the first version, D15 and D16 the review's findings that were fixed, and
-D17 to D22 weaknesses that are left.
+D17 to D22 weaknesses that the change left. The next section reduces D17
+and D22.
 
 .. list-table::
    :header-rows: 1
@@ -715,10 +718,17 @@ D17 to D22 weaknesses that are left.
        the head test sees no step, and the scan threshold is one of the
        channel's own taps, so there is no hit.
      - high
-     - Rule 5 clamps with EXCESS when the power above the far region's
-       floor beyond the prefix reaches half of that inside.
+     - An excess test clamps with EXCESS when the power beyond the prefix
+       above the floor reaches half of that above the floor inside. The
+       floor was then the far region, the last N/4 taps of the inner region.
+       The present rule 5 takes the floor from the middle and late regions
+       (D24) and clamps when the inner region is not flat and its power
+       above the floor exceeds a quarter of that inside, or when the tail
+       holds more than half as much power above the floor as the taps
+       inside (D25). These channels are clamped on 99.8% to 100% of the
+       links (``make model MODEL_ARGS="--long --channels 400"``).
      - ``long_channel_far``, ``tb_tapdet``, ``make model
-       MODEL_ARGS=--long``
+       MODEL_ARGS="--long --channels 400"``
    * - D11
      - Noise alone at 200 LSB rms, N = 64 and 512 on the standard maps,
        both prefixes, P = 0 and CP. 2 to 10 of 16 links were unflagged with
@@ -727,13 +737,21 @@ D17 to D22 weaknesses that are left.
        tap 0, so the scan has a hit.
      - high
      - Rule 3 gives Lmin with NOISE_ONLY when the taps inside carry at most
-       8 times the floor and the inner and far regions agree.
+       8 times the floor and the inner region and the floor agree. The floor
+       was then the far region and now comes from the middle and late
+       regions, and rule 3 also needs the first N/16 taps to hold no more
+       than the last N/16 plus twice the floor (D23). Noise alone at 200 LSB
+       rms falls to NOISE_ONLY on every link at N = 512, both prefixes, P =
+       0 and CP, and on at least 398 of 400 links per configuration at N =
+       64 (``make model MODEL_ARGS="--long --channels 400"``). With seed 192
+       one link of ``noise_alone_decision`` exceeds the allowance of the
+       first N/16 taps and ends unflagged, so the case is a known issue.
      - ``noise_alone_decision``, ``tb_tapdet``, ``make model
-       MODEL_ARGS=--long``
+       MODEL_ARGS="--long --channels 400"``
    * - D12
      - First version, noise test before the echo test. N = 64, P = CP = 16,
-       a 5-tap channel with an echo at tap 40, which lies in the far
-       region. The echo raised the floor, and 61 of 128 links fell to
+       a 5-tap channel with an echo at tap 40, which lay in the far region
+       of that version. The echo raised the floor, and 61 of 128 links fell to
        NOISE_ONLY.
      - high
      - The echo test comes before the noise test.
@@ -750,8 +768,12 @@ D17 to D22 weaknesses that are left.
        at N = 64, 10 dB: the leakage of so long a channel raises the far
        region, and 12 of 128 links fell to NOISE_ONLY.
      - medium
-     - The noise test also needs the inner region to be no more than 2.5
-       times the far region.
+     - The noise test also needs the inner region to be flat, with a mean
+       tap power no more than 2.5 times that of the floor. The present
+       rules keep the flat test against the floor of the middle and late
+       regions and also use it to gate rule 5, and 40 equal taps at N = 64
+       with P = 0 are clamped on every link at 10 and 30 dB (``make model
+       MODEL_ARGS="--long --channels 400"``).
      - ``long_channel_far``
    * - D15
      - Review. A main tap at 0 and a 5-tap cluster of the same power at
@@ -761,12 +783,21 @@ D17 to D22 weaknesses that are left.
        for noise at N = 64, and 22 of 31 at N = 128 and 0 dB, where the
        rules before the change had clamped 10.
      - high
-     - The noise test also needs the far region to be no more than twice
-       the inner region, and rule 5 clamps when Snoise > Sin outright. On
+     - The noise test also needs the floor to be no more than twice the
+       inner region. The fix also clamped when Snoise > Sin outright, and on
        the model at N = 64 and 30 dB, 160 of the 167 links (of 256) with
-       more power past the prefix than inside are then clamped, and none
-       falls to NOISE_ONLY.
-     - ``tb_tapdet`` (both conditions, tie and one step either side)
+       more power past the prefix than inside were then clamped and none
+       fell to NOISE_ONLY. The present rules drop the outright test, allow
+       the floor three times the inner region and take the middle region as
+       the floor when the late region holds more than four times its power
+       (D24). With a Rayleigh main tap and a cluster of the same mean power,
+       97% of the links at N = 64 and 95% at N = 128 are clamped at 30 dB
+       and none falls to NOISE_ONLY, but at 0 dB 68% and 78% fall to
+       NOISE_ONLY (``make model MODEL_ARGS="--long --channels 160"``). The
+       rules of this section clamped 88% and 69% at 30 dB, and at 0 dB 85%
+       and 96% fell to NOISE_ONLY, on the same draws.
+     - ``tb_tapdet`` (both conditions, tie and one step either side),
+       ``make model MODEL_ARGS="--long --channels 160"``
    * - D16
      - Review. The register text said that ``LONG_RATIO`` = 0 disables
        rules 2 and 3, which after the renumbering named the noise test.
@@ -782,17 +813,25 @@ D17 to D22 weaknesses that are left.
        null band carry the noise of one edge tone into the taps next to
        tap 0.
      - medium
-     - None. Stated as a limit in the interface specification and listed
-       as a known issue.
-     - ``make model MODEL_ARGS=--long``
+     - Reduced by the first-taps part of rule 3 (D23), which leaves links
+       in a deep fade. Of the links of the 5- to 12-tap profiles, 13% to
+       37% fall to NOISE_ONLY at 0 dB, up to 10% at 5 dB and up to 1.2% at
+       10 dB, at every N and both prefixes with P = 0 or CP. Stated as a
+       limit in the interface specification and listed as a known issue.
+     - ``make model MODEL_ARGS="--long --channels 160"``
    * - D18
      - A channel that lies wholly in the precursor window (P = 4, 3 taps
        at d = -3, every tone used) is flagged NOISE_ONLY with L = Lmin on
        63 of 64 links, although the window keeps it, because the scan looks
        at taps 0 to CP - 1. The rules before the change did the same.
      - medium
-     - None, listed as a known issue.
-     - no test
+     - None, listed as a known issue. The present rules do the same with
+       every tone used (``make model MODEL_ARGS="--offset --channels
+       160"``, P = 4, d = -3), and on the standard map 3 taps at -8 to -6
+       with P = CP = 16 fall to NOISE_ONLY on 31% of the links at 10 dB and
+       on none at 30 dB (``make model MODEL_ARGS="--long --channels 160"``).
+     - ``make model MODEL_ARGS="--offset --channels 160"``,
+       ``make model MODEL_ARGS="--long --channels 160"``
    * - D19
      - A strong precursor wrapped to the end of the response with P = 0 (a
        fixed tap at 63 about as strong as the main tap at 0, N = 64): the
@@ -802,8 +841,14 @@ D17 to D22 weaknesses that are left.
        with the rules before the change).
      - medium
      - None, listed as a known issue. A precursor window covers such a
-       tap.
-     - no test
+       tap. Rule 5 clamps the link when the tail holds more than half as
+       much power above the floor as the taps inside (D25). With two
+       Rayleigh taps of equal mean power at taps -1 and 0 and P = 0, 9% to
+       25% of the links fall to NOISE_ONLY at N = 64 and 512, at 10 and 30
+       dB, about as many as with the rules of this section. With P = CP at
+       N = 64, at most 9% do (``make model MODEL_ARGS="--long --channels
+       160"``).
+     - ``make model MODEL_ARGS="--long --channels 160"``
    * - D20
      - A single path at taps CP - 3 to CP - 1 makes the hit CP, so the link
        is flagged LONG at L = CP although the channel fits the prefix (32
@@ -827,5 +872,97 @@ D17 to D22 weaknesses that are left.
        holds channel too, is flagged NOISE_ONLY (40 equal taps at N = 64
        with P = CP = 16: 255 of 256 links on the model).
      - low
-     - None. Stated as a limit in the interface specification.
-     - no test
+     - Fixed for channels of up to 2.5 CP by the fixed floor regions
+       (D24). A channel that reaches into the late region still leaves no
+       floor region to noise. With P = 0, 48 equal taps at N = 64 are
+       clamped on 50% to 58% of the links and 56 equal taps fall to
+       NOISE_ONLY on 99%, and at N = 512 on a band map 384 equal taps are
+       clamped on 45% to 74% and 448 fall to NOISE_ONLY on every link, at
+       10 and 30 dB. Stated as a limit in the interface specification.
+     - ``make model MODEL_ARGS="--long --channels 160"``
+
+Floor regions and the first taps
+--------------------------------
+
+Two faults remained in the rules of the previous section. The decision now
+takes its floor from two fixed regions instead of the far region, rule 3
+also tests the first N/16 taps against the last N/16, and rule 5 compares
+the inner region with the floor when the inner region is not flat, and the
+tail with the floor (rules 1 to 8 of "Tap statistics and decision" in the
+interface specification). The figures of the failing cases were measured
+with the tables of ``make model MODEL_ARGS="--long --channels 160"`` on the
+model of their time, and the figures of the fixes are the ones that the
+named target gives now. Rows D23 and D24 are the faults and D25 a fault of
+the first version of the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D23
+     - Clean links at low SNR fell to Lmin with NOISE_ONLY although their
+       channel stood above the noise. With every tap of the 5-, 8- and
+       12-tap profiles at its mean power and a random phase, so that no
+       link is in a fade, 4x4 on the standard map with CP = N/4 at 0 dB,
+       73% to 85% of the links at N = 64 and 92% to 96% at N = 512 fell to
+       NOISE_ONLY with P = 0, and 93% to 100% with P = CP. At 5 dB up to
+       23% did with P = CP. The 12-tap profile at N = 64, 0 dB and P = 0
+       reached -5.2 dB NMSE. Noise alone puts power in the taps next to
+       tap 0 on both sides, and the noise test took a channel whose power
+       inside the prefix was of the same order for noise.
+     - high
+     - Rule 3 also needs the first N/16 taps to hold no more power than
+       the last N/16 plus twice the floor, because a channel puts its power
+       after tap 0 only. With the same channels at most 3.8% of the links
+       fall to NOISE_ONLY at 0 dB and none at 5 dB, and the 12-tap profile
+       reaches -9.6 dB (``make model MODEL_ARGS="--long --channels 160"``).
+       Noise alone at 200 LSB rms still falls to NOISE_ONLY on every link
+       at N = 512 and on at least 398 of 400 per configuration at N = 64
+       (``make model MODEL_ARGS="--long --channels 400"``). Links in a deep
+       fade remain (D17). With seed 193 two links of the 12-tap packets of
+       ``weak_channel_decision`` lie inside the allowance and fall to
+       NOISE_ONLY, so the case and its ``_no_excision`` version are known
+       issues.
+     - ``weak_channel_decision``, ``weak_channel_decision_no_excision``,
+       ``make model MODEL_ARGS="--long --channels 160"``
+   * - D24
+     - Channels past the prefix were not clamped with the precursor window
+       open, because the far region, the last N/4 taps of the inner
+       region, moved towards tap 0 as P grew and came to hold channel. At
+       N = 64, CP = 16 and P = CP, Rayleigh channels of 32 equal taps (2
+       CP) were clamped on 28% to 43% of the links at 10 and 30 dB, and
+       40 equal taps on none, every link falling to NOISE_ONLY. At N = 512
+       on a band map (tones 6 to 250 and 262 to 506) with P = CP = 128, 256
+       equal taps were clamped on 11% to 33% and 320 on none. With P = CP/2,
+       40 and 320 equal taps were clamped on 36% to 69%.
+     - high
+     - The floor comes from the middle region [7N/16, 11N/16) and the late
+       region [11N/16, 15N/16), which do not move with P, and the middle
+       region is taken when the late region holds more than four times its
+       power. Rule 5 compares the inner region with that floor when the
+       inner region is not flat and clamps when its power above the floor
+       exceeds a quarter of that inside. Channels of 2 CP and 2.5 CP equal
+       taps with P = CP/2 and CP are clamped on 99.4% to 100% of the links
+       at 10 and 30 dB (``make model MODEL_ARGS="--long --channels 160"``).
+       A channel that reaches into the late region is left (D22).
+     - ``long_channel_open_precursor``,
+       ``long_channel_open_precursor_no_excision``, ``make model
+       MODEL_ARGS="--long --channels 160"``
+   * - D25
+     - First version, rule 5 without its test of the tail. A path just
+       before tap 0 with P = 0 lies in the tail, which the first version
+       of rule 5 left out. With two Rayleigh taps of equal mean power at
+       taps -1 and 0, 51% to 56% of the links fell to NOISE_ONLY at N = 64
+       and 512, at 10 and 30 dB, against 9% to 25% with the rules of the
+       previous section, whose excess test counted the tail.
+     - medium
+     - Rule 5 also clamps when the tail holds more than half as much power
+       above the floor as the taps inside. 9% to 25% of these links fall
+       to NOISE_ONLY, as before the change (D19, ``make model
+       MODEL_ARGS="--long --channels 160"``).
+     - ``tb_tapdet``, ``make model MODEL_ARGS="--long --channels 160"``

@@ -540,6 +540,31 @@ def long_channel_table(packets, seed):
         points.append((n_log, cp, 0, used, "%d equal @ 0-%d" % (taps, taps - 1),
                        rayleigh(range(taps)), snrs))
 
+    # the same, with the precursor window open
+    for n_log, cp, used in ((0, 16, None), (3, 128, "band")):
+        for taps in (2 * cp, 5 * cp // 2):
+            for precursor in (cp // 2, cp):
+                points.append((n_log, cp, precursor, used, "%d equal @ 0-%d" % (taps, taps - 1),
+                               rayleigh(range(taps)), both))
+
+    # channels that reach into both floor regions
+    for n_log, cp, used in ((0, 16, None), (3, 128, "band")):
+        for taps in (3 * cp, 7 * cp // 2):
+            points.append((n_log, cp, 0, used, "%d equal @ 0-%d" % (taps, taps - 1),
+                           rayleigh(range(taps)), both))
+
+    # a wrapped tap as strong as the main tap, and a channel wholly in the precursor window
+    for n_log, cp, precursor in ((0, 16, 0), (0, 16, 16), (3, 128, 0)):
+        points.append((n_log, cp, precursor, None, "2 equal @ -1, 0", rayleigh([-1, 0]), both))
+    points.append((0, 16, 16, None, "3 equal @ -8 to -6", rayleigh(range(-8, -5)), both))
+
+    # a late cluster as strong as the main tap
+    for n_log, start, count in ((0, 46, 5), (1, 96, 16)):
+        delays = [0] + list(range(start, start + count))
+        points.append((n_log, 16 << n_log, 0, None,
+                       "1 + %d @ 0, %d-%d" % (count, start, start + count - 1),
+                       rayleigh(delays, [count] + [1] * count), (0.0, 30.0)))
+
     row = "%5d %4d %4d %-8s %-24s %4g | %6.1f %7.1f %7.1f %6.2f | %6.1f %7.1f %7.1f %6.2f"
     for number, (n_log, cp, precursor, used, label, channel, snrs) in enumerate(points):
         tones = band_map(64 << n_log, 6, 250) if used == "band" else None
@@ -548,7 +573,8 @@ def long_channel_table(packets, seed):
             figures = decision_point(cfg, packets, [seed, 90, number, int(snr)], channel, snr)
             print(row % (cfg.size, cp, precursor, used or "standard", label, snr,
                          *cells(figures, ("LONG", "clamped", "flagged", "taps"))))
-    print("  band: tones 6 to 250 and 262 to 506 used; equal: Rayleigh taps of equal mean power")
+    print("  band: tones 6 to 250 and 262 to 506 used; equal: Rayleigh taps of equal mean power;")
+    print("  taps before 0 sit at the end of the response")
     print()
 
 
@@ -579,8 +605,50 @@ def short_channel_table(packets, seed):
             cfg = decision_config(n_log, cp_eighth)
             figures = decision_point(cfg, packets, [seed, 92, n_log, cp_eighth], None, None)
             print(row % (cfg.size, cfg.cp, "-", "-", *cells(figures, names)))
+    print("P = CP, on the same draws as the rows with P = 0 above")
+    for n_log in range(4):
+        for cp_eighth in (False, True):
+            cfg = decision_config(n_log, cp_eighth, (8 if cp_eighth else 16) << n_log)
+            for taps in PROFILE_TAPS:
+                for snr in (0.0, 5.0, 10.0, 20.0, 30.0):
+                    key = [seed, 91, n_log, cp_eighth, taps, int(snr)]
+                    channel = lambda rng, size, taps=taps: stim.channel_taps(rng, 4, 4, taps, size)
+                    figures = decision_point(cfg, packets, key, channel, snr)
+                    print(row % (cfg.size, cfg.cp, taps, int(snr), *cells(figures, names)))
     print("  rows without taps or SNR: Gaussian noise alone at 64 LSB rms in I and in Q")
     print("  a link carries one flag at most, so the rest of the links carry none")
+    print()
+
+
+def mean_power_table(packets, seed):
+    """Tap decision on the exponential profiles with every tap at its mean power, at low SNR."""
+    print("Profiles at mean tap power: every tap of the 5-, 8- and 12-tap profiles at its mean")
+    print("power with a random phase, 4x4, four symbols, standard map, CP = N/4, registers at reset")
+    print("but P, %d packets (%d links) per point; NOISE: links flagged NOISE_ONLY with L = Lmin,"
+          % (packets, 16 * packets))
+    print("clamped: LONG or EXCESS with L = CP, none: no flag, all in percent; mean L and NMSE in dB")
+    print("%5s %4s %4s %4s %4s | %5s %7s %5s %6s %7s | %5s %7s %5s %6s %7s" % (
+        "N", "CP", "P", "taps", "SNR", "NOISE", "clamped", "none", "L", "NMSE",
+        "NOISE", "clamped", "none", "L", "NMSE"))
+    print("%25s | %-34s | %s" % ("", "double", "bit-accurate"))
+    row_format = "%5d %4d %4d %4d %4d | %5.1f %7.1f %5.1f %6.2f %7s | %5.1f %7.1f %5.1f %6.2f %7s"
+    for n_log in (0, 3):
+        cp = 16 << n_log
+        for precursor in (0, cp):
+            cfg = decision_config(n_log, False, precursor)
+            for taps in PROFILE_TAPS:
+                for snr in (0.0, 5.0):
+                    # P = 0 and P = CP see the same draws
+                    key = [seed, 96, n_log, taps, int(snr)]
+                    channel = lambda rng, size, taps=taps: stim.channel_taps(rng, 4, 4, taps, size,
+                                                                             mean_power=True)
+                    figures = decision_point(cfg, packets, key, channel, snr)
+                    row = []
+                    for mode in ("double", "fixed"):
+                        figure = figures[mode]
+                        row += [figure["NOISE_ONLY"], figure["clamped"], 100.0 - figure["flagged"],
+                                figure["taps"], figure["nmse"]]
+                    print(row_format % (cfg.size, cp, precursor, taps, int(snr), *row))
     print()
 
 
@@ -687,7 +755,8 @@ def main(argv=None):
                              "alone), with --channels packets per point")
     parser.add_argument("--long", action="store_true",
                         help="only the tap-decision tables (channels longer than the prefix, clean "
-                             "short channels and noise alone), with --channels links per point")
+                             "short channels, profiles at mean tap power and noise alone), with "
+                             "--channels links per point")
     parser.add_argument("--offset", action="store_true",
                         help="only the tables of the antenna noise variance and of timing offsets, "
                              "with --channels links per point")
@@ -696,6 +765,7 @@ def main(argv=None):
         packets = max(1, -(-args.channels // 16))
         long_channel_table(packets, args.seed)
         short_channel_table(packets, args.seed)
+        mean_power_table(packets, args.seed)
         noise_decision_table(packets, args.seed)
         return 0
     if args.offset:

@@ -79,7 +79,7 @@ Other targets:
 | `make lint` | Verilator -Wall and slang on the default, `EXCISION_EN=0` and `NUM_BANKS=1` builds, and the C register header compiled as C99 with warnings as errors |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | model self-test, `tb_xform`, `tb_tapdet` and every case of `dv/tests/cases` on its builds, built with coverage |
-| `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate); `MODEL_ARGS=--detector` gives the jammed-tone detector's tables instead, `MODEL_ARGS=--weak-antenna` the flag rates of an antenna that carries almost nothing, `MODEL_ARGS=--long` the tap decision on channels longer than the prefix, clean channels and noise, and `MODEL_ARGS=--offset` the antenna noise variance and the cost of a timing offset |
+| `make model` | NMSE against SNR of the model (least squares, conventional, double, bit-accurate); `MODEL_ARGS=--detector` gives the jammed-tone detector's tables instead, `MODEL_ARGS=--weak-antenna` the flag rates of an antenna that carries almost nothing, `MODEL_ARGS=--long` the tap decision on channels longer than the prefix, on clean short channels with P = 0 and P = CP, on the profiles with every tap at its mean power and on noise alone, and `MODEL_ARGS=--offset` the antenna noise variance and the cost of a timing offset |
 | `make accept` | acceptance runs on the RTL (long, outside CI), failing on a missed figure, a run that differs from the bit-accurate model or one that does not complete; `ACCEPT_ARGS=--model` runs the same points on the model alone, with no build, and `ACCEPT_ARGS=--edge` runs interferers at the band edge instead, outside the acceptance points |
 | `make synth` | ASAP7 synthesis and timing at 320 MHz (`UNIT=tce_xform` for the engine alone) |
 | `make pnr` | the OpenROAD flow to routing for one run of the layout plan (`UNIT=...`), then `syn/report.py` |
@@ -325,8 +325,9 @@ first table holds the runs routed with the current `syn/config.mk` and
 `syn/constraint.sdc` (port delays counted from the clock tree and macros
 spaced for the clock buffers since revision c8108d4). Each run laid out
 the present RTL of its modules, apart from one assertion of `tce_mem` and
-one comment added since, which synthesis does not see. `tce_layout_tapdet`
-holds the present tap decision, with its far region and noise and excess tests. The second table keeps the figures of the runs that routed
+one comment added since, which synthesis does not see, and the tap decision
+of `tce_layout_tapdet`, which was laid out with the far region as its floor,
+before the present rules, and has not been repeated. The second table keeps the figures of the runs that routed
 clean before revision c8108d4 and have not been repeated since.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
@@ -509,42 +510,66 @@ or check not yet built, or a known weakness, with its reason.
 - On clean channels at N = 512 and 0 to 10 dB, 0.73 to 0.87 tones per link
   are excised at the reset `BETA` (`make accept`), because noise alone
   trips the threshold there, and each excision costs the link a restart.
-- On the standard tone maps a weak link falls to NOISE_ONLY with L = Lmin,
-  as noise alone does: 36% to 77% of the links of the 5- to 12-tap profiles
-  at 0 dB, 4% to 32% at 5 dB and up to 11% at 10 dB (`make model
-  MODEL_ARGS="--long --channels 160"`). The held values and ramps across a
-  wide null band carry the noise of its edge tones into the taps next to
-  tap 0, so noise alone looks like a channel of that strength (Design
-  review, D17).
-- Noise alone is not flagged on every link in every configuration: at N =
-  64 with CP = N/8 and P = 0, 2 of 400 links of noise at 200 LSB rms come
-  out EXCESS with L = CP (`make model MODEL_ARGS="--long --channels 400"`),
-  because the held values of the guard band can put more power in the tail
-  than twice the 8 taps inside. The top-level case `noise_alone_decision`
-  passes with its seed.
-- A channel that fills most of the symbol, so that the far region holds
-  channel too, is flagged NOISE_ONLY with L = Lmin (40 equal taps at N = 64
-  with P = CP). With P = 0, 1% of the links of 40 equal taps at N = 64 and
-  10 dB stay unclamped, and a late cluster of a few per cent of the power
-  passes every rule on up to 2% of links at 10 dB (`make model
-  MODEL_ARGS="--long --channels 400"`), because their power past the prefix stands too
-  little above the floor (Design review, D22).
-- A strong tap wrapped to the end of the response with P = 0, about as
-  strong as the main tap, sets Emax above every E3, so links where it
-  carries less than the taps inside fall to NOISE_ONLY (Design review,
-  D19). A precursor window covers such a tap.
+- On the standard tone maps a Rayleigh link in a deep fade at low SNR still
+  falls to NOISE_ONLY with L = Lmin: 13% to 37% of the links of the 5- to
+  12-tap profiles at 0 dB, up to 10% at 5 dB and up to 1.2% at 10 dB, at
+  every N and both prefixes with P = 0 or CP (`make model MODEL_ARGS="--long
+  --channels 160"`). With every tap at its mean power, at most 3.8% of the
+  links do at 0 dB and none at 5 dB. The first N/16 taps of such a link
+  stand no higher above the last N/16 than those of noise alone, which the
+  held values and ramps across a wide null band raise on both sides of tap 0
+  (Design review, D17 and D23).
+- `weak_channel_decision` and `weak_channel_decision_no_excision` fail on
+  two links of their 12-tap packets at 0 dB, which fall to NOISE_ONLY with
+  L = Lmin (link 6 of packet 5 at N = 64 with P = 16, and link 12 of packet
+  11 at N = 512 with P = 128), because the noise test allows the first N/16
+  taps twice the floor above the last N/16 and these weak links fall inside
+  that allowance (Verification, "Test cases").
+- `noise_alone_decision` fails on link 5 of packet 0 (N = 64, CP = 16, P = 0),
+  which ends with L = 6 and no flag instead of NOISE_ONLY, because noise
+  alone can exceed the noise test's allowance of twice the floor for the
+  first N/16 taps, and the scan then decides (Verification, "Test cases").
+- Noise alone does not fall to NOISE_ONLY on every link at N = 64. With CP =
+  N/8 and P = 0, 2 of 400 links of noise at 200 LSB rms (and 3 of 400 at 64
+  LSB rms) come out EXCESS with L = CP, because the held values of the guard
+  band can put more power in the tail than twice the 8 taps inside. With CP
+  = N/4 and P = CP the excess test clamps one link of 400 (`make model
+  MODEL_ARGS="--long --channels 400"`). At N = 512 every link falls to
+  NOISE_ONLY.
+- A channel that reaches into the late region leaves neither floor region to
+  noise, so it is clamped with L = CP on part of its links and falls to
+  NOISE_ONLY with L = Lmin on most of the rest. With P = 0, 48 equal taps at
+  N = 64 and CP = 16 are clamped on 50% to 58% of the links and 56 equal
+  taps fall to NOISE_ONLY on 99%, and at N = 512 on a band map 384 equal
+  taps are clamped on 45% to 74% and 448 fall to NOISE_ONLY on every link,
+  at 10 and 30 dB. A channel whose taps past the prefix hold a third of its
+  power passes every rule on 1% to 2% of the links at 10 dB, and a late
+  cluster as strong as the main tap falls to NOISE_ONLY on 68% to 78% of
+  the links at 0 dB (`make model MODEL_ARGS="--long --channels 160"`,
+  Design review, D15 and D22).
+- A strong tap wrapped to the end of the response with P = 0 sets Emax above
+  every E3, so the scan has no hit, and unless the tail holds more than half
+  as much power above the floor as the taps inside, the link falls to
+  NOISE_ONLY. With two Rayleigh taps of equal mean power at taps -1 and 0
+  that is 9% to 25% of the links at N = 64 and 512, at 10 and 30 dB (`make
+  model MODEL_ARGS="--long --channels 160"`). A precursor window covers such
+  a tap, and with P = CP at N = 64 at most 9% of the links fall to
+  NOISE_ONLY (Design review, D19 and D25).
 - A single path at taps CP - 3 to CP - 1 makes the hit CP, so the link is
   flagged LONG with L = CP although the channel fits the prefix, and noise
   alone with very few known tones (one tone, or 16 contiguous tones at N =
   64) is not flagged (Design review, D20 and D21).
 - At N = 64 with CP = N/8, clean 8- and 12-tap profiles are mostly flagged
-  LONG at 20 and 30 dB (70% and 99% at 30 dB, `make model
-  MODEL_ARGS=--long`), because their taps or the interpolation leakage run
-  past 8 taps. The rules before the tests beyond the prefix did the same.
+  LONG at 20 and 30 dB (74% and 100% at 30 dB, `make model
+  MODEL_ARGS="--long --channels 160"`), because their taps or the
+  interpolation leakage run past 8 taps. The rules before the tests beyond
+  the prefix did the same.
 - A channel that lies wholly in the precursor window (a timing offset of up
-  to P taps early) is flagged NOISE_ONLY with L = Lmin, although the window
-  keeps it, because the scan looks at taps 0 to CP - 1 only (`make model
-  MODEL_ARGS="--offset --channels 160"`, every tone used, d = -3).
+  to P taps early) is kept by the window, but the scan looks at taps 0 to
+  CP - 1 only. With every tone used it falls to NOISE_ONLY with L = Lmin on
+  nearly every link (`make model MODEL_ARGS="--offset --channels 160"`, d =
+  -3), and on the standard map 3 taps at -8 to -6 with P = CP = 16 do on 31%
+  of the links at 10 dB (`make model MODEL_ARGS="--long --channels 160"`).
 - A channel that starts 5 taps late on the standard map at N = 64 and 30
   dB reaches only about -16 dB NMSE against -39 dB at d = 0 (`make model
   MODEL_ARGS="--offset --channels 160"`), because the interpolation across
@@ -554,12 +579,12 @@ or check not yet built, or a known weakness, with its reason.
   to 14 of about 100 links at 40 to 50 dB with P > 0 at N = 512, because
   the fixed-point floor of the taps sets Emax there (Design review, D8).
   The acceptance points stop at 30 dB with P = 0.
-- The bit-accurate model loses 0.5 to 0.6 dB against double precision at N
-  = 128 and 256 with 5 taps at 30 dB (`make model MODEL_ARGS=--long`), and
-  0.8 dB at N = 512 with one symbol on a random map that uses 95% of the
-  tones (a probe of the model, which no make target repeats). Both lie
-  outside the acceptance points, which are met at N = 64 and 512 on the
-  standard map.
+- The bit-accurate model loses 0.4 to 0.6 dB against double precision at N =
+  128 and 256 with 5 taps at 30 dB and P = 0 (`make model MODEL_ARGS="--long
+  --channels 160"`), and 0.8 dB at N = 512 with one symbol on a random map
+  that uses 95% of the tones (a probe of the model, which no make target
+  repeats). Both lie outside the acceptance points, which are met at N = 64
+  and 512 on the standard map.
 - The bank chain proof (`tce_bank_chain`, `make formal`) carries the unit
   figures for two banks and the sequencer proof's largest configuration
   only (N = 64, 2x2, two iterations, PROCESS within 9,040 cycles), because
