@@ -250,7 +250,7 @@ Model runs
      - Fixed by Q1. Every link runs exactly Niter iterations, so a false
        excision costs at most the pass's own read. The ten channels of
        ``latency_excision`` took 1,039 to 1,072 cycles in ``make test`` before
-       the jammed-tone detector was built, and take 1,129 to 1,155 with it at
+       the jammed-tone detector was built, and take 1,125 to 1,158 with it at
        the reset ``GAMMA`` and the present tap decision.
      - ``latency_excision``, ``latency_worst_n64``, ``latency_worst_n512``,
        ``latency_n64``

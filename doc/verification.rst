@@ -999,7 +999,7 @@ difference is the cost of the scans.
      - 7,354 to 7,432
    * - Jam packets of the worst case without the detector
      - 1,158 and 1,180
-     - 7,229 and 7,495
+     - 7,293 and 7,495
    * - Mixed packets of the same
      - 1,129 and 1,169
      - 7,411

@@ -148,12 +148,12 @@ figures of the requirements and of the design.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | met: 957 cycles with BETA = 0 (871 in the `EXCISION_EN = 0` build, which has no detector); 1,129 to 1,155 over ten channels at reset registers; 1,043 to 1,149 in the worst cases with GAMMA = 0 (every link excising in both passes, a mixed pattern, noise only, both prefixes); 1,196 in the worst cases found with the detector on (GAMMA at reset, 86 cycles of scans) | `make test` (`latency_n64`, `latency_excision`, `latency_worst_n64`, `latency_worst_detect_n64`) |
+| Latency, 4x4, four symbols, three iterations, sink idle, N = 64 | 1,280 cycles | met: 957 cycles with BETA = 0 (871 in the `EXCISION_EN = 0` build, which has no detector); 1,125 to 1,158 over ten channels at reset registers; 1,043 to 1,149 in the worst cases with GAMMA = 0 (every link excising in both passes, a mixed pattern, noise only, both prefixes); 1,196 in the worst cases found with the detector on (GAMMA at reset, 86 cycles of scans) | `make test` (`latency_n64`, `latency_excision`, `latency_worst_n64`, `latency_worst_detect_n64`) |
 | Same, N = 512 | 9,000 cycles | met: 6,907 cycles with BETA = 0 (6,373 in the `EXCISION_EN = 0` build); 7,280 to 7,343 at reset registers; 6,761 to 6,949 in the worst cases with GAMMA = 0; 7,495 in the worst cases found with the detector on (534 cycles of scans) | `make test` (`latency_n512`, `latency_excision`, `latency_worst_n512`, `latency_worst_detect_n512`) |
 | Transform engine latency, first word in to first word out | 2 N/8 + 32 | 33, 53, 86 and 151 cycles at N = 64, 128, 256 and 512 | `make test` (`tb_xform`) |
 | Accuracy, RTL NMSE against the double-precision model, 0 to 30 dB, 5/8/12 taps, N = 64 and 512, 208 channels per point | within 0.5 dB | met: largest difference +0.29 dB at all 42 points | `make accept` |
 | Tap count against the double-precision model, 10 dB and above | 95% | met: 99.6% (6,213 of 6,240), misses printed | `make accept` |
-| Interference, 20 dB interferer on 1 to 4 tones, excision and detector at reset | at most 1 dB worse | met at all 56 points, worst +0.77 dB (N = 64, 8 taps, 5 dB, four tones); every interferer tone flagged and no other tone | `make accept` |
+| Interference, 20 dB interferer on 1 to 4 tones, excision and detector at reset | at most 1 dB worse | met at all 56 points, worst +0.85 dB (N = 64, 8 taps, 5 dB, four tones); every interferer tone flagged and no other tone | `make accept` |
 | Output beats against the bit-accurate model | exact | every beat of every case and of all 98 acceptance runs | `make test`, `make accept` |
 | Formal proofs: bank ownership and progress with the unit figures, ingest progress, the jammed-tone detector's scan bound, output order, samples and their conversion for every exponent and `OUT_SCALE`, saturation count, transport and drain progress, sequencer progress and its noise count (N = 64, 1x1 and 2x2), the sequencer's noise credit (every size and build), refill contracts at every N in the default and `EXCISION_EN = 0` builds (job acceptance on both channels, feed gap and block order, excision gap and order), tapdet contracts (decision latency, noise order and gap, antenna step, every size), engine contract (every size), block exponents, register counters and status bits | proved, unbounded | all 57 proofs and the bounded run pass in 11 min 18 s at `JOBS=2` on a machine shared with layout runs | `make formal` |
 | Engine contract of the sequencer proof (whole blocks in order with their tags, latency 2 N/8 + 32), every N, each stage and the reorder buffer against its model and the engine with the models | proved, unbounded | first word exactly 33, 53, 86 and 151 cycles after the first input word at N = 64, 128, 256 and 512 | `make formal` (`tce_xform_stages`, `tce_xform_reorder`, `tce_xform_chain_n64` to `tce_xform_chain_n512`) |
@@ -161,8 +161,8 @@ figures of the requirements and of the design.
 | Tapdet noise queue: at most 9 inverse blocks wait for their noise result, held by the sequencer's noise credit, every size and build | proved, unbounded | pass, 3 to 4 s in each of the three builds | `make formal` (`tce_seq_credit`) |
 | Largest count of inverse blocks waiting for their noise result in simulation, limit 9 | at most 9 | 4 (4x4, N = 64), 1 at N = 512 | `make test` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
-| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 857,054 cells, 51 macros, worst setup slack +1,001.7 ps before placement, from the PROCESS bank select to the near GAMMA product of the detector's neighbour test | `make synth` |
-| Layout of every run of the plan, ASAP7, 320 MHz, setup at WC and hold at BC | no negative slack, no router DRC violation, every net routed | 21 of 24 runs at the current flow settings, all clean, worst setup +155.0 ps (`tce_layout_near`) and worst hold +4.6 ps (`tce_layout_sdf`), table in the Layout section. The other 3 routed clean only with the earlier port reference (known issues) | `make pnr UNIT=...` |
+| Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 846,631 cells, 51 macros, worst setup slack +1,001.7 ps before placement, from the PROCESS bank select to the near GAMMA product of the detector's neighbour test | `make synth` |
+| Layout of every run of the plan, ASAP7, 320 MHz, setup at WC and hold at BC | no negative slack, no router DRC violation, every net routed | 22 of 24 runs at the current flow settings, all clean, worst setup +155.0 ps (`tce_layout_near`) and worst hold +4.6 ps (`tce_layout_sdf`), table in the Layout section. The other 2 routed clean only with the earlier port reference (known issues) | `make pnr UNIT=...` |
 | Paths between units on the whole-block netlist, slow corner, no wires | on every path one half within 625 ps (30% of the period less 10% for the wire) | met: 0 of 15,190 driver and loader pairs fail, 3,295 untimed (unused inputs and constant bits); closest `o_pkt_done` into `tce_csr`, 989.3 and 618.4 ps | `make boundary` |
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 222,518 cells, of which the detector 144,281 (94,351 and its neighbour test 49,930), worst setup slack +201.6 ps before placement, from the PROCESS bank select to the near GAMMA product | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
@@ -191,7 +191,7 @@ estimate before placement, with no wires and no clock tree.
 
 ## Layout
 
-The whole block synthesizes to 857,054 cells (`make synth`), far more than
+The whole block synthesizes to 846,631 cells (`make synth`), far more than
 one layout run can hold on a 24 GB machine. Detailed routing on ASAP7 takes
 most of a run's memory, from 1.2 GB for 546 cells to 14.9 GB for 38,889
 in the runs below (0.3 to 0.6 GB per 1,000 cells in those of 13,000 cells
@@ -325,9 +325,8 @@ first table holds the runs routed with the current `syn/config.mk` and
 `syn/constraint.sdc` (port delays counted from the clock tree and macros
 spaced for the clock buffers since revision c8108d4). Each run laid out
 the present RTL of its modules, apart from one assertion of `tce_mem` and
-one comment added since, which synthesis does not see, and the tap decision
-of `tce_layout_tapdet`, which was laid out with the far region as its floor,
-before the present rules, and has not been repeated. The second table keeps the figures of the runs that routed
+one comment added since, which synthesis does not see. The second table
+keeps the figures of the runs that routed
 clean before revision c8108d4 and have not been repeated since.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
@@ -342,7 +341,7 @@ clean before revision c8108d4 and have not been repeated since.
 | `tce_tapdet_antenna` | 7,577 | 931 | 31.3% | 994.2 / 0.0 | 34.4 / 0.0 | 0 | 0 | 6.0 GB | 38 min |
 | `tce_tapdet_noise` | 8,024 | 1,125 | 31.2% | 1244.0 / 0.0 | 42.3 / 0.0 | 0 | 0 | 3.3 GB | 35 min |
 | `tce_xform_reorder` | 13,217 and 8 macros | 3,996 | 26.3% | 841.4 / 0.0 | 15.7 / 0.0 | 0 | 0 | 7.9 GB | 71 min |
-| `tce_layout_tapdet` | 49,628 | 6,503 | 30.6% | 454.2 / 0.0 | 27.4 / 0.0 | 0 | 0 | 14.7 GB | 155 min |
+| `tce_layout_tapdet` | 47,516 | 6,260 | 30.6% | 316.5 / 0.0 | 27.1 / 0.0 | 0 | 0 | 13.5 GB | 67 min |
 | `tce_seq` | 26,253 | 3,610 | 32.2% | 434.7 / 0.0 | 48.3 / 0.0 | 0 | 0 | 9.5 GB | 71 min |
 | `tce_layout_refill` | 24,141 | 3,475 | 31.1% | 762.0 / 0.0 | 26.9 / 0.0 | 0 | 0 | 8.0 GB | 55 min |
 | `tce_layout_near` | 28,708 | 3,995 | 30.9% | 155.0 / 0.0 | 29.7 / 0.0 | 0 | 0 | 9.4 GB | 62 min |
@@ -353,6 +352,7 @@ clean before revision c8108d4 and have not been repeated since.
 | `tce_refill_front` | 14,892 | 2,258 | 32.2% | 1859.7 / 0.0 | 33.9 / 0.0 | 0 | 0 | 6.2 GB | 34 min |
 | `tce_layout_rotate` | 20,699 | 2,563 | 30.4% | 1231.2 / 0.0 | 29.7 / 0.0 | 0 | 0 | 7.3 GB | 30 min |
 | `tce_layout_xform` | 15,171 | 4,040 | 32.6% | 1593.7 / 0.0 | 23.5 / 0.0 | 0 | 0 | 8.4 GB | 104 min |
+| `tce_csr` | 37,575 | 5,700 | 32.4% | 878.3 / 0.0 | 44.5 / 0.0 | 0 | 0 | 13.4 GB | 94 min |
 
 The `tce_mem` row is its second attempt, at eight threads in detailed
 routing. That step was stopped once and taken up again from global
@@ -368,12 +368,11 @@ at the current revision before a release.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tce_out` | 19,406 | 2,701 | 33.9% | 1050.4 / 0.0 | 38.6 / 0.0 | 0 | 0 | 7.2 GB | 135 min |
 | `tce_refill_excise` | 33,075 | 4,230 | 31.2% | 1407.0 / 0.0 | 43.5 / 0.0 | 0 | 0 | 10.4 GB | 170 min |
-| `tce_csr` | 37,575 | 5,759 | 32.7% | 1004.1 / 0.0 | 41.8 / 0.0 | 0 | 0 | 13.7 GB | 97 min |
 
 The port reference of revision c8108d4 moves the slack of every path that
 starts or ends at a port, so each figure of the second table may move when
-its run is repeated. In the first table it cost `tce_layout_tapdet` 223 ps
-of setup slack at WC and `tce_layout_sdf` 9 ps of hold slack at BC. The
+its run is repeated. In the first table it cost `tce_layout_sdf` 9 ps of
+hold slack at BC. The
 macro spacing of that revision changes the floorplans of `tce_layout_sdf`
 and `tce_xform_reorder` and no other run. The later change of
 `syn/config.mk` (the utilization of `tce_xform_reorder`) reaches that run
@@ -452,9 +451,9 @@ and a loading half of 618.4 ps.
 Each item is a missed target, a failing test kept in the suite, a feature
 or check not yet built, or a known weakness, with its reason.
 
-- Layout (`make pnr`) has routed 21 of the 24 runs of the plan at the
+- Layout (`make pnr`) has routed 22 of the 24 runs of the plan at the
   current `syn/config.mk` and `syn/constraint.sdc`, all clean. The other
-  three (`tce_out`, `tce_refill_excise` and `tce_csr`) routed clean only
+  two (`tce_out` and `tce_refill_excise`) routed clean only
   before the port delays came to count from
   the clock tree and must be repeated (Layout section), because detailed
   routing of the larger runs takes 10 to 21 GB and only two or three fit on
@@ -473,7 +472,7 @@ or check not yet built, or a known weakness, with its reason.
   reports, and `make boundary` bounds such paths at synthesis only.
 - The jammed-tone detector takes 144,281 of the 222,518 cells of
   `tce_ingest` (`make synth UNIT=tce_ingest`), about a sixth of the whole
-  block's 857,054 (`make synth`), mostly in the 64 squares and
+  block's 846,631 (`make synth`), mostly in the 64 squares and
   the per-tone products of its scan front end, because the scans take one
   raw read of all four planes per cycle (Tundra-CE design, "Jammed-tone
   detector").
