@@ -3092,7 +3092,7 @@ other five moved with their lines.
      - ``tb_tapdet``
 
 M52 changes which of two equal powers the pair maximum takes, which never
-changes its value, and eqy proves the copy equal to the original on all 613
+changes its value, and eqy proves the copy equal to the original on all 675
 partitions of the present file, with the link and antenna noise submodules
 read as black boxes with shared outputs. The four products and their
 compares carry no row, because no operator of the draw applies to a
@@ -3116,7 +3116,11 @@ bound and the decision chain. The far sum that only the simulation checks
 of the bounds use is left out. The ``tce_tapdet.sv`` group of
 ``MUTANT_GROUPS`` stays at six, which now counts the rows on these lines,
 and ``make mutants-draw-groups`` drew M58 to M63 from them, three on control
-lines and three on data lines. A second run of the draw adds no row.
+lines and three on data lines. A second run of the draw adds no row. M59
+(465, excess test against the far region), M61 (411, flat bound
+accumulator) and M62 (376, far product of the excess bound) left the table
+when the floor tests below removed their lines, and the other three moved
+with their lines.
 
 .. list-table::
    :header-rows: 1
@@ -3131,49 +3135,95 @@ lines and three on data lines. A second run of the draw adds no row.
      - ``>`` to ``>=``
      - killed (checks)
      - ``tb_tapdet``
-   * - M59
-     - 465, excess test against the far region
-     - ``>`` to ``>=``
-     - killed (checks)
-     - ``tb_tapdet``
    * - M60
      - 512, decision on the echo test
      - condition inverted
      - killed (checks)
      - ``tb_tapdet``
-   * - M61
-     - 411, flat bound accumulator
-     - ``+`` to ``-``
-     - killed (assertion)
-     - ``tb_tapdet``
-   * - M62
-     - 376, far product of the excess bound
-     - ``1'b0`` to ``1'b1``
-     - killed (assertion)
-     - ``tb_tapdet``
    * - M63
      - 132, shift by N/4 at N = 512
      - ``7`` to ``8``
-     - killed (checks)
+     - killed (assertion)
      - ``tb_tapdet``
 
-M58 and M59 are caught by the blocks of ``tb_tapdet`` that sit exactly on
-the boundary of their test, and M58 also by the all-zero blocks, whose echo
-product and limit are both zero. They fail 285 and 108 of the 8,759 checks
-that the unit vectors held when the rows were drawn. M61 and M62 stop at the
-assertion that compares the bounds with a plain sum of the far region.
-On copies with that assertion taken out, the model checks catch both as well
-(995 and 974 checks fail). The other two products of stage 5 carry no row,
-for the same reason as the four products above.
+M58 is caught by the blocks of ``tb_tapdet`` that sit exactly on the
+boundary of its test and by the all-zero blocks, whose echo product and
+limit are both zero. On the present RTL M58 fails 335 and M60 fails 6,477 of
+the 16,545 checks. The shift of M63 now also scales the floor tests below, so
+the row stops at the assertion that compares the floor registers with plain
+sums. On a copy with that assertion taken out, 690 checks fail, among them
+the tie blocks of the echo test at N = 512.
 
-All 17 rows of the tapdet unit, M58 to M63 and the rows that moved among
-them, ran again on the present RTL in 8 min 42 s at ``JOBS`` = 2, of which
-43 s built and ran ``tb_tapdet`` on the unchanged tree. Each copy built in
-39 to 61 s, and the eqy proof of M52 took 117 s. The other 44 rows ran
-again on the present RTL against their named tests in 49 min 11 s, on a
-machine shared with layout runs, and each kept its result. The table now
-holds 61 rows: 57 are killed, M23 and M52 are proved equivalent, and M32
-and M36 survive with their waivers.
+The floor tests replaced the far region and moved the lines of that section,
+so its ranges stay in ``dv/mutant_lines.txt`` as comments, as the ranges of
+the tests beyond the prefix did. A new section lists the lines that the
+floor tests added, numbered as at the draw: the widths and tap counts, the
+shift by N/8, the region flags of each quad, the floor and edge words, the
+two floor sums and the first-minus-last sum, the floor choice with its bases
+and products, the rule 3 and rule 5 compares, and the two lines of the
+decision chain that changed. Lines whose spacing alone changed are left out,
+and so is the simulation-only check of the floor registers. The
+``tce_tapdet.sv`` group of ``MUTANT_GROUPS`` stays at six, and ``make
+mutants-draw-groups`` drew M64 to M69 from these lines, three on control
+lines and three on data lines. A second run of the draw adds no row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line of ``tce_tapdet.sv`` at the draw
+     - Fault
+     - Result
+     - Test
+   * - M64
+     - 232, middle region flag of a quad
+     - ``4'd10`` to ``4'd11``
+     - killed (assertion)
+     - ``tb_tapdet``
+   * - M65
+     - 595, decision on the excess test
+     - condition inverted
+     - killed (checks)
+     - ``tb_tapdet``
+   * - M66
+     - 520, tail clause of the excess test
+     - ``>`` to ``>=``
+     - killed (assertion)
+     - ``tb_tapdet``
+   * - M67
+     - 142, shift by N/8 at N = 128
+     - ``4'd7`` to ``4'd8``
+     - killed (assertion)
+     - ``tb_tapdet``
+   * - M68
+     - 467, 4 Sinner + Snoise
+     - ``+`` to ``-``
+     - killed (assertion)
+     - ``tb_tapdet``
+   * - M69
+     - 516, inner clause of the excess test
+     - ``+`` to ``-``
+     - killed (assertion)
+     - ``tb_tapdet``
+
+M65 fails 4,261 of the 16,545 checks. The other five stop at the assertion
+that compares the floor registers and tests with plain sums over tap
+indices. On copies with that assertion taken out, the model checks catch
+each of them as well, with 172 to 1,406 failed checks. M66 is then caught
+by the blocks that sit exactly on the tie of the tail clause, at every N,
+and by some of the full-scale blocks. M67 leaves two case items for ``4'd8``, so the shift at N = 128 falls to
+the default and the one at N = 256 takes the faulty item. The two floor
+products carry no row, for the same reason as the four products above.
+
+All 20 rows of the tapdet unit, M64 to M69 and the rows that moved among
+them, ran again on the present RTL in 7 min 34 s with ``make mutants
+MUTANT_UNITS=tapdet`` at ``JOBS`` = 2, of which 33 s built and ran
+``tb_tapdet`` on the unchanged tree. Each copy built in 19 to 32 s, and the
+eqy proof of M52 took 73 s. The other 44 rows were not run again after the
+floor tests. Their last run, on the RTL with the far region, took
+49 min 11 s against their named tests on a machine shared with layout runs,
+and each kept its result. The table now holds 64 rows: 60 are killed, M23
+and M52 are proved equivalent, and M32 and M36 survive with their waivers.
 
 Netlist checks
 --------------
