@@ -1,20 +1,21 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work started,
-by working concrete cases through it. A second reading of the plan added six
+The plan was reviewed against the requirements before design work started, by
+working concrete cases through it. A second reading of the plan added six
 cases, the model and acceptance runs added three more, and a reading of the
 sequencer one. The jammed-tone detector was reviewed as a change of the
-architecture before it was built, and a reading before release checked how
-the block was signed off. The tap decision beyond the prefix was changed after
+architecture before it was built, and a reading before release checked how the
+block was signed off. The tap decision beyond the prefix was changed after
 release runs on the model, and the changed rules were reviewed before the RTL
 followed them. Its floor, noise test and excess test were changed once more
-after further model runs. Each row gives the failing case, its severity, the
-fix (or the reason for none) and the test or run that covers it. Test names are case files in ``dv/tests/cases`` run by
-``make test``, the unit testbenches ``tb_xform`` and ``tb_tapdet``, or the
-named make target. A figure in a failing case was worked out by the reviewers
-on the plan, or measured on the model or the RTL of its time, and no make
-target repeats it unless the row names one.
+after further model runs, and the present rules were reviewed again. Each row
+gives the failing case, its severity, the fix (or the reason for none) and the
+test or run that covers it. Test names are case files in ``dv/tests/cases``
+run by ``make test``, the unit testbenches ``tb_xform`` and ``tb_tapdet``, or
+the named make target. A figure in a failing case was worked out by the
+reviewers on the plan, or measured on the model or the RTL of its time, and no
+make target repeats it unless the row names one.
 
 First review
 ------------
@@ -889,11 +890,16 @@ takes its floor from two fixed regions instead of the far region, rule 3
 also tests the first N/16 taps against the last N/16, and rule 5 compares
 the inner region with the floor when the inner region is not flat, and the
 tail with the floor (rules 1 to 8 of "Tap statistics and decision" in the
-interface specification). The figures of the failing cases were measured
-with the tables of ``make model MODEL_ARGS="--long --channels 160"`` on the
-model of their time, and the figures of the fixes are the ones that the
-named target gives now. Rows D23 and D24 are the faults and D25 a fault of
-the first version of the change.
+interface specification). The figures of the failing cases of D23 to D25
+were measured with the tables of ``make model MODEL_ARGS="--long --channels
+160"`` on the model of their time, and the figures of the fixes are the ones
+that the named target gives now. Rows D23 and D24 are the faults and D25 a
+fault of the first version of the change. Rows D26 to D29 came from a review
+of the present rules by a reader who had not written them and who, with the
+requirements and the specification alone, worked cases through the
+bit-accurate model. Unless a row says otherwise, its figures are on the
+bit-accurate model at 4x4 with four symbols, three iterations, the standard
+map and the registers at reset, and no make target repeats them.
 
 .. list-table::
    :header-rows: 1
@@ -966,3 +972,81 @@ the first version of the change.
        to NOISE_ONLY, as before the change (D19, ``make model
        MODEL_ARGS="--long --channels 160"``).
      - ``tb_tapdet``, ``make model MODEL_ARGS="--long --channels 160"``
+   * - D26
+     - A short cluster that crosses tap 11N/16, the boundary between the
+       middle and the late region. N = 64, CP = 16, P = 0, 30 dB, Rayleigh
+       taps at 0 to 3 with half of the power and 8 taps at 40 to 47 with the
+       other half. 100 of 160 links hold more power past the prefix than
+       inside, and 79 of them are not clamped. 69 fall to NOISE_ONLY with
+       L = 1 and 10 end unflagged at L = 3 or 4, with a median NMSE of
+       -0.4 dB against -3.3 dB on the clamped links. On link 0 of packet 0
+       in iteration 3, taps 40 to 43 lie in the middle region and 44 to 47
+       in the late region, which holds more than four times as much, so the
+       floor is the middle region and holds channel. The inner region then
+       counts as flat, the tail part of rule 5 does not fire, nor does rule
+       2 (43.2e9 against 46.7e9), rule 3 fails on its first N/16 taps
+       alone, and Emax is a cluster tap, so no E3 reaches 3 Emax and rule 6
+       gives Lmin. Of 8-tap
+       clusters starting at 20 to 56 in steps of 2, only those starting at
+       38, 40 and 42 fail (28% to 44% of the links NOISE_ONLY, 30% to 40%
+       unflagged), and one wholly in the late region is clamped on about
+       97%. With a cluster of N/8 taps at 5N/8 to 3N/4 - 1 as strong as
+       the main taps, 68 of 95 such links are not clamped at N = 128, 45 of
+       87 at N = 256 and 36 of 96 at N = 512. At N = 512 with
+       ``LONG_RATIO`` = 0, 24 taps at 340 to 363 are clamped on none of 160
+       links (71 NOISE_ONLY, 89 unflagged), and at the reset
+       ``LONG_RATIO`` rule 2 clamps all 160. The reason given for the floor
+       regions, that a late cluster leaves the middle region to noise, fails
+       once the cluster puts at least a fifth as much power in the middle
+       region as in the late region.
+     - high
+     - None, listed as a known issue, because the RTL is final for this
+       release.
+     - no test
+   * - D27
+     - Rule 7 flags clean channels shorter than the prefix LONG at high
+       SNR. N = 64, CP = N/8 = 8, P = 0, the 5-tap profile: 9 of 160 links
+       are LONG with L = CP at 30 dB, 67 at 40 dB and 115 at 50 dB. The
+       estimate's own leakage from the null tones makes the hit CP (p[5] to
+       p[7] sum to 39,735 against 3 Emax = 24,582, with Emax at tap 63).
+       The 8-tap profile at CP = 8 and 30 dB is flagged on 104 of 160 links,
+       and the 12-tap profile at CP = 16 and P = 16 on 64 of 160 at 40 dB
+       and 142 at 50 dB. The 5-tap profile at CP = 8 and 10 dB is flagged by
+       rule 7 on 1.1% of the links (double precision, 200 packets). Flagged
+       links have the same NMSE as the rest. Rule 7 is that of the previous
+       rules.
+     - medium
+     - None, listed as a known issue, because the RTL is final for this
+       release. The flag costs no accuracy, and 40 and 50 dB lie above the
+       requirements' range of 0 to 30 dB.
+     - ``make model MODEL_ARGS="--long --channels 160"``, whose CP = N/8
+       rows show clean channels flagged LONG at 30 dB without naming the
+       rule. No test runs above 30 dB.
+   * - D28
+     - Noise alone at 200 LSB rms on a map that uses half of the band
+       (tones 1 to N/4 - 1 and 3N/4 to N - 1), 10 packets. At N = 64, CP =
+       16 and P = 0, 26 of 160 links end unflagged at L = 3 to 14 and 3 are
+       EXCESS, and at N = 512, CP = 128 and P = 3, 63 of 160 end unflagged
+       at L = 4 to 9. In double precision 20% to 38% of the links end
+       unflagged at every N, both prefixes and P = 0, 3 or CP. Rule 3 fails
+       on its first N/16 taps alone. On a comb map that uses every third
+       tone, noise alone falls to NOISE_ONLY on only 0% to 33% of the links
+       and clean channels are flagged LONG on up to 100%, for a cause that
+       has not been worked out.
+     - medium
+     - None, listed as a known issue, because the RTL is final for this
+       release.
+     - no test
+   * - D29
+     - A timing offset with the precursor window open, at low SNR. N = 64,
+       CP = 16, P = 4, the 12-tap profile 2 samples early, 5 dB: 33.4% of
+       the links end at L = 1 with NOISE_ONLY (20 packets), against 2.2%
+       with no offset (double precision, 60 packets), and the NMSE of those
+       links is -7.5 dB against -11.9 dB. At 10 dB 2.9% do (-7.2 against
+       -15.6 dB). The early taps lie among the last N/16 taps, so the first
+       N/16 no longer stand above them and the first-taps part of rule 3
+       passes.
+     - low to medium
+     - None, listed as a known issue, because the RTL is final for this
+       release.
+     - no test

@@ -1145,10 +1145,12 @@ With noise alone, the ramps and held values across a wide band of unknown
 tones turn the noise of the known tones at its edges into power that gathers
 in the taps next to tap 0, on both sides and in equal measure, and on the
 standard tone maps that power reaches several times the floor. A channel
-puts its power after tap 0 only. At 0 dB on the standard maps, the first
-N/16 taps of a 5- to 12-tap channel exceed the last N/16 by a median of
-about 10 times the mean floor tap power per tap, against less than 1 for
-noise alone.
+that starts at tap 0 puts its power after tap 0 only. One that starts early,
+as a precursor window allows, puts its first taps at the end of the
+response, where the last N/16 taps can hold them. At 0 dB on the standard
+maps, the first N/16 taps of a 5- to 12-tap channel exceed the last N/16 by
+a median of about 10 times the mean floor tap power per tap, against less
+than 1 for noise alone.
 
 Rule 5 finds a channel that runs on past the prefix. Either the inner
 region is not flat and its power above the floor is at least a quarter of
@@ -1179,7 +1181,9 @@ The rules have limits that software should know. The figures below are
 those of ``make model MODEL_ARGS="--long --channels 160"`` at 4x4, with four
 training symbols and the registers at reset apart from P, and with the SNR
 taken as the signal summed over the streams against the noise per receive
-tone.
+tone. Figures said to be on the bit-accurate or the double-precision model
+were run at the same settings and the configuration given, and no make
+target repeats them.
 
 A Rayleigh link in a deep fade can fall to Lmin with NOISE_ONLY, because
 its first N/16 taps then stand no higher above the last N/16 than those of
@@ -1193,7 +1197,15 @@ prefixes and P = 0 or CP. At N = 64 it does on at least 398 of 400 links
 per configuration, and the rest are clamped at L = CP (``make model
 MODEL_ARGS="--long --channels 400"``). Noise alone can also exceed the
 allowance of twice the floor for the first N/16 taps, so that rule 3 does
-not apply and the link may end unflagged at the scan's L.
+not apply and the link may end unflagged at the scan's L. On a map that uses
+half of the band (tones 1 to N/4 - 1 and 3N/4 to N - 1) it happens often. On
+the bit-accurate model, noise alone at 200 LSB rms on such a map ends
+unflagged on 26 of 160 links at N = 64, CP = 16 and P = 0, and on 63 of 160
+at N = 512, CP = 128 and P = 3. In double precision 20% to 38% of the links
+end unflagged at every N, with both prefixes and P = 0, 3 or CP. On a comb
+map that uses every third tone, noise alone falls to NOISE_ONLY on at most a
+third of the links and clean channels can be flagged LONG on every link. The
+cause of that has not been worked out.
 
 A channel that reaches into the late region leaves neither floor region to
 noise. With P = 0 and 48 equal taps at N = 64 and CP = 16, about half of the
@@ -1208,6 +1220,22 @@ the main tap (5 taps at 46 to 50 with N = 64, or 16 taps at 96 to 111
 with N = 128) is clamped on 95% to 97% of the links at 30 dB, but at 0 dB
 68% to 78% of the links fall to NOISE_ONLY.
 
+A short cluster that crosses tap 11N/16, the boundary between the two floor
+regions, raises both of them above the noise. The inner region then counts
+as flat and a cluster tap sets Emax, so the link falls to NOISE_ONLY or ends
+unflagged, although more of its power lies past the prefix than inside. On
+the bit-accurate model at N = 64, CP = 16, P = 0 and 30 dB, with Rayleigh
+taps at 0 to 3 and 8 taps at 40 to 47 of the same total power, 79 of the 100
+links (of 160) with more power past the prefix than inside are not clamped.
+69 of them fall to NOISE_ONLY with L = 1 and 10 end unflagged at L = 3 or 4.
+Of 8-tap clusters that start at 20 to 56, only those that start at 38 to 42
+fail in this way, and one wholly in the late region is clamped on about 97%
+of the links. A cluster of N/8 taps at 5N/8 to 3N/4 - 1 is left unclamped on
+68 of 95 such links at N = 128, 45 of 87 at N = 256 and 36 of 96 at N = 512.
+Rule 2 catches some of these channels, so ``LONG_RATIO`` = 0 loses more. At
+N = 512, 24 taps at 340 to 363 are clamped on none of 160 links with
+``LONG_RATIO`` = 0 and on all 160 at its reset value.
+
 A strong tap wrapped to the end of the response with P = 0 lies in the
 tail. When it is about as strong as the main tap it sets Emax above every
 E3, so the scan has no hit, and unless the tail holds more than half as
@@ -1221,7 +1249,22 @@ CP - 1 only. With every tone used such a channel falls to NOISE_ONLY on
 nearly every link (3 taps at -3 to -1 with P = 4, N = 64 and 30 dB, ``make
 model MODEL_ARGS="--offset --channels 160"``), and on the standard map 3
 taps at -8 to -6 with P = CP = 16 fall to NOISE_ONLY on 31% of the links at
-10 dB and on none at 30 dB.
+10 dB and on none at 30 dB. A channel that starts a few taps early within
+the window puts its first taps among the last N/16, so the first N/16 taps
+no longer stand above them, and at low SNR rule 3 can take the link for
+noise. On the bit-accurate model with the 12-tap profile 2 samples early,
+N = 64, CP = 16 and P = 4, 33.4% of the links fall to NOISE_ONLY with L = 1
+at 5 dB (320 links) and 2.9% at 10 dB, against 2.2% at 5 dB with no offset
+in double precision.
+
+Rule 7 can flag a clean channel shorter than the prefix LONG at high SNR,
+because the estimate's own leakage from the null tones can make the hit CP.
+On the bit-accurate model with the 5-tap profile at N = 64, CP = N/8 and
+P = 0, 9 of 160 links are flagged LONG with L = CP at 30 dB, 67 at 40 dB and
+115 at 50 dB. With CP = 16 and P = 16 the 12-tap profile is flagged on 64 of
+160 links at 40 dB and 142 at 50 dB. The flagged links have the same NMSE as
+the rest. The accuracy and tap-count figures of the requirements cover 0 to
+30 dB.
 
 For example, take N = 64, CP = 16 and P = 0, so the head is taps 16 to 31,
 Omega' is taps 16 to 59, ``|Omega'|`` = 44, the middle region is taps 28 to

@@ -36,7 +36,8 @@ HEADER = """\
 # so that each of these files has rows of its own.
 # A group of six for tce_tapdet.sv, added later, drew M52 to M57 from the
 # lines of its tests beyond the prefix. The noise and excess tests moved those
-# lines, and the group drew M58 to M63 from the lines of these tests.
+# lines, and the group drew M58 to M63 from the lines of these tests. When
+# the floor tests replaced those, the group drew M64 to M69 from their lines.
 # test names the runs that must catch the fault, as scripts/run_tests.py
 # selections separated by spaces (tb_xform, tb_top/default/<case>), or make
 # equiv for a row that is proved equivalent with eqy (formal/eqy/tce_mut_<id>.eqy).

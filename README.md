@@ -168,7 +168,7 @@ figures of the requirements and of the design.
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (reset check) |
 | Line and branch coverage of the RTL, with exclusions | 90% | 99.8% of lines and 99.3% of branches, 71 of 71 cover points | `make coverage` |
-| Planted faults (mutants) | 30, at most two waived | 61 rows, the 30 of the first draw, 12 drawn later from the detector, DETECT state, noise credit and CFG3 lines, 8 drawn per file from the sequencer, neighbour test and power sum lines, 5 of the 6 from the tests beyond the prefix in tce_tapdet (M54 left with its line) and 6 from its noise and excess tests: 57 killed, 2 proved equivalent with eqy (M23, M52), 2 survived and waived (M32, M36) | `make mutants`, `make equiv` |
+| Planted faults (mutants) | 30, at most two waived | 64 rows, the 30 of the first draw, 12 drawn later from the detector, DETECT state, noise credit and CFG3 lines, 8 drawn per file from the sequencer, neighbour test and power sum lines, 5 of the 6 from the tests beyond the prefix in tce_tapdet (M54 left with its line), 3 of the 6 from its noise and excess tests against the far region (M59, M61 and M62 left with their lines) and 6 from its floor tests: 60 killed, 2 proved equivalent with eqy (M23, M52), 2 survived and waived (M32, M36) | `make mutants`, `make equiv` |
 
 The latency is counted from the input TLAST handshake to the first cycle in
 which header beat 0 is valid, so it includes the output's start after the bank
@@ -238,7 +238,7 @@ of the RAM clock pins.
 | tce_mem | 25,782 and 25 macros | `tce_mem` | nothing |
 | tce_refill | 107,514 | `tce_layout_interp` 17,862, `tce_refill_excise` 33,075, `tce_refill_front` 14,892, `tce_refill_threshold` 3,907, `tce_refill_forward` 1,938, `tce_refill_jobs` 1,059, `tce_refill_reader` 546, `tce_layout_refill` 24,141 | lanes 0 to 6 of the unit's own refill feed and engine input register, and output lanes 1 to 6 of the interpolating feed's neighbour selection and ramp arithmetic |
 | tce_xform | 330,117 and 26 macros | `tce_layout_sdf` 14,695 and 4 macros, `tce_layout_rotate` 20,699, `tce_layout_cross` 9,800, `tce_xform_reorder` 13,217 and 8 macros, `tce_layout_xform` 15,171 | lanes 0 to 6 of the six delay-feedback stages and of both twiddle stages, and output lanes 0 to 6 of the cross-lane butterfly |
-| tce_tapdet | 69,541 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 49,628 | tap lanes 0 to 5 (their squares, pair sums, inner-region sums and maxima and three-tap energies) |
+| tce_tapdet | 78,417 | `tce_tapdet_noise` 8,024, `tce_tapdet_antenna` 7,577, `tce_layout_tapdet` 47,516 | tap lanes 0 to 5 (their squares, pair sums, inner-region sums and maxima and three-tap energies) |
 | tce_seq | 26,253 | `tce_seq` | nothing |
 | tce_out | 19,406 | `tce_out` | nothing |
 | tce_csr | 37,708 | `tce_csr` | nothing |
@@ -535,6 +535,14 @@ or check not yet built, or a known weakness, with its reason.
   = N/4 and P = CP the excess test clamps one link of 400 (`make model
   MODEL_ARGS="--long --channels 400"`). At N = 512 every link falls to
   NOISE_ONLY.
+- Noise alone on a map that uses half of the band (tones 1 to N/4 - 1 and
+  3N/4 to N - 1) often exceeds the noise test's allowance for the first
+  N/16 taps and ends unflagged, on 26 of 160 links at N = 64 with P = 0 and
+  63 of 160 at N = 512 with P = 3 (bit-accurate model, 200 LSB rms), and on
+  20% to 38% in double precision at every N. On a comb map that uses every
+  third tone, noise alone reaches NOISE_ONLY on at most a third of the links
+  and clean channels are flagged LONG on up to every link, for a cause not
+  yet worked out. The RTL is final for this release (Design review, D28).
 - A channel that reaches into the late region leaves neither floor region to
   noise, so it is clamped with L = CP on part of its links and falls to
   NOISE_ONLY with L = Lmin on most of the rest. With P = 0, 48 equal taps at
@@ -546,6 +554,17 @@ or check not yet built, or a known weakness, with its reason.
   cluster as strong as the main tap falls to NOISE_ONLY on 68% to 78% of
   the links at 0 dB (`make model MODEL_ARGS="--long --channels 160"`,
   Design review, D15 and D22).
+- A short cluster that crosses tap 11N/16 raises both floor regions, so
+  the inner region counts as flat and a cluster tap sets Emax, and a link
+  with more power past the prefix than inside falls to NOISE_ONLY or ends
+  unflagged. With Rayleigh taps at 0 to 3 and 8 taps of the same total
+  power at 40 to 47 (N = 64, CP = 16, P = 0, 30 dB), 100 of 160 links hold
+  more power past the prefix than inside, and 79 of them are not clamped
+  (69 NOISE_ONLY with L = 1), with a median NMSE of -0.4 dB against -3.3 dB
+  on the clamped links. A cluster of N/8 taps from 5N/8 is left unclamped
+  on 68 of 95, 45 of 87 and 36 of 96 such links at N = 128, 256 and 512
+  (bit-accurate model, which no make target repeats). The RTL is final for
+  this release (Design review, D26).
 - A strong tap wrapped to the end of the response with P = 0 sets Emax above
   every E3, so the scan has no hit, and unless the tail holds more than half
   as much power above the floor as the taps inside, the link falls to
@@ -563,12 +582,26 @@ or check not yet built, or a known weakness, with its reason.
   MODEL_ARGS="--long --channels 160"`), because their taps or the
   interpolation leakage run past 8 taps. The rules before the tests beyond
   the prefix did the same.
+- Rule 7 flags clean channels shorter than the prefix LONG at high SNR,
+  because the estimate's own leakage from the null tones makes the hit CP.
+  The 5-tap profile at N = 64, CP = N/8 and P = 0 is flagged on 9 of 160
+  links at 30 dB, 67 at 40 dB and 115 at 50 dB (bit-accurate model, which no
+  make target repeats). The flagged links lose no accuracy, the
+  requirements' SNR range ends at 30 dB, and the RTL is final for this
+  release (Design review, D27).
 - A channel that lies wholly in the precursor window (a timing offset of up
   to P taps early) is kept by the window, but the scan looks at taps 0 to
   CP - 1 only. With every tone used it falls to NOISE_ONLY with L = Lmin on
   nearly every link (`make model MODEL_ARGS="--offset --channels 160"`, d =
   -3), and on the standard map 3 taps at -8 to -6 with P = CP = 16 do on 31%
   of the links at 10 dB (`make model MODEL_ARGS="--long --channels 160"`).
+- A channel a few taps early within the precursor window puts its first
+  taps among the last N/16, so at low SNR the first N/16 taps no longer
+  stand above them and rule 3 takes the link for noise. The 12-tap profile
+  2 samples early with N = 64, CP = 16 and P = 4 falls to NOISE_ONLY with
+  L = 1 on 33.4% of the links at 5 dB and 2.9% at 10 dB, against 2.2% at 5
+  dB with no offset (model runs, which no make target repeats). The RTL is
+  final for this release (Design review, D29).
 - A channel that starts 5 taps late on the standard map at N = 64 and 30
   dB reaches only about -16 dB NMSE against -39 dB at d = 0 (`make model
   MODEL_ARGS="--offset --channels 160"`), because the interpolation across
