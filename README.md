@@ -162,7 +162,7 @@ figures of the requirements and of the design.
 | Largest count of inverse blocks waiting for their noise result in simulation, limit 9 | at most 9 | 4 (4x4, N = 64), 1 at N = 512 | `make test` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 846,631 cells, 51 macros, worst setup slack +1,001.7 ps before placement, from the PROCESS bank select to the near GAMMA product of the detector's neighbour test | `make synth` |
-| Layout of every run of the plan, ASAP7, 320 MHz, setup at WC and hold at BC | no negative slack, no router DRC violation, every net routed | 22 of 24 runs at the current flow settings, all clean, worst setup +155.0 ps (`tce_layout_near`) and worst hold +4.6 ps (`tce_layout_sdf`), table in the Layout section. The other 2 routed clean only with the earlier port reference (known issues) | `make pnr UNIT=...` |
+| Layout of every run of the plan, ASAP7, 320 MHz, setup at WC and hold at BC | no negative slack, no router DRC violation, every net routed | 23 of 24 runs at the current flow settings, all clean, worst setup +155.0 ps (`tce_layout_near`) and worst hold +4.6 ps (`tce_layout_sdf`), table in the Layout section. The other one routed clean only with the earlier port reference (known issues) | `make pnr UNIT=...` |
 | Paths between units on the whole-block netlist, slow corner, no wires | on every path one half within 625 ps (30% of the period less 10% for the wire) | met: 0 of 15,190 driver and loader pairs fail, 3,295 untimed (unused inputs and constant bits); closest `o_pkt_done` into `tce_csr`, 989.3 and 618.4 ps | `make boundary` |
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 222,518 cells, of which the detector 144,281 (94,351 and its neighbour test 49,930), worst setup slack +201.6 ps before placement, from the PROCESS bank select to the near GAMMA product | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
@@ -353,6 +353,7 @@ clean before revision c8108d4 and have not been repeated since.
 | `tce_layout_rotate` | 20,699 | 2,563 | 30.4% | 1231.2 / 0.0 | 29.7 / 0.0 | 0 | 0 | 7.3 GB | 30 min |
 | `tce_layout_xform` | 15,171 | 4,040 | 32.6% | 1593.7 / 0.0 | 23.5 / 0.0 | 0 | 0 | 8.4 GB | 104 min |
 | `tce_csr` | 37,575 | 5,700 | 32.4% | 878.3 / 0.0 | 44.5 / 0.0 | 0 | 0 | 13.4 GB | 94 min |
+| `tce_out` | 19,406 | 2,691 | 33.8% | 1058.1 / 0.0 | 39.2 / 0.0 | 0 | 0 | 7.2 GB | 43 min |
 
 The `tce_mem` row is its second attempt, at eight threads in detailed
 routing. That step was stopped once and taken up again from global
@@ -366,7 +367,6 @@ at the current revision before a release.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tce_out` | 19,406 | 2,701 | 33.9% | 1050.4 / 0.0 | 38.6 / 0.0 | 0 | 0 | 7.2 GB | 135 min |
 | `tce_refill_excise` | 33,075 | 4,230 | 31.2% | 1407.0 / 0.0 | 43.5 / 0.0 | 0 | 0 | 10.4 GB | 170 min |
 
 The port reference of revision c8108d4 moves the slack of every path that
@@ -451,14 +451,14 @@ and a loading half of 618.4 ps.
 Each item is a missed target, a failing test kept in the suite, a feature
 or check not yet built, or a known weakness, with its reason.
 
-- Layout (`make pnr`) has routed 22 of the 24 runs of the plan at the
+- Layout (`make pnr`) has routed 23 of the 24 runs of the plan at the
   current `syn/config.mk` and `syn/constraint.sdc`, all clean. The other
-  two (`tce_out` and `tce_refill_excise`) routed clean only
+  one (`tce_refill_excise`) routed clean only
   before the port delays came to count from
   the clock tree and must be repeated (Layout section), because detailed
   routing of the larger runs takes 10 to 21 GB and only two or three fit on
   a 24 GB machine at a time. Release 1.0, which the `VERSION` register and
-  `sw/tce_regs.h` already give, waits for them.
+  `sw/tce_regs.h` already give, waits for it.
 - `tce_mem` peaks at 21.4 GB in detailed routing (`make pnr UNIT=tce_mem`),
   so it must run alone on a 24 GB machine. Its first attempt failed hold
   repair (Design review, P1), and the register tree of the second, wider
