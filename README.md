@@ -361,9 +361,9 @@ routing, and its wall time counts the last run. The first attempt, before
 revision c8108d4, failed hold repair in clock tree synthesis (known
 issues).
 
-These runs were routed before revision c8108d4, with the port delays
-counted from the clock source and 2 um macro halos. They must be run again
-at the current revision before a release.
+This run was routed before revision c8108d4, with the port delays counted
+from the clock source and 2 um macro halos. It must be run again at the
+current revision before a release.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -371,7 +371,7 @@ at the current revision before a release.
 
 The port reference of revision c8108d4 moves the slack of every path that
 starts or ends at a port, so each figure of the second table may move when
-its run is repeated. In the first table it cost `tce_layout_sdf` 9 ps of
+the run is repeated. In the first table it cost `tce_layout_sdf` 9 ps of
 hold slack at BC. The
 macro spacing of that revision changes the floorplans of `tce_layout_sdf`
 and `tce_xform_reorder` and no other run. The later change of
