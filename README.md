@@ -96,12 +96,13 @@ Other targets:
 
 CI aims at half an hour and must end well within 120 minutes on two cores.
 The last full run of `.ci/run`, in a fresh clone with an empty HOME, ran 58
-formal runs (57 proofs and the bounded engine run), 61 mutant rows (57
-killed, M23 and M52 proved equivalent, M32 and M36 waived) and 277 test runs
-(277 passed, 0 failed), with 99.8% of lines, 99.3% of branches and 71 of 71
-cover points, in 34 min 45 s at `JOBS=2`. The machine was routing a layout
-and synthesizing the whole block on its eight cores at the same time, and
-the step times were not recorded. The table gives the step times of an earlier run, which
+formal runs (57 proofs and the bounded engine run), 64 mutant rows (60
+killed, M23 and M52 proved equivalent, M32 and M36 waived) and 281 test runs
+(281 passed, of which 3 KNOWN, 0 failed), with 99.7% of lines (3,020 of
+3,029), 99.3% of branches and 71 of 71 cover points, in about 27 minutes at
+`JOBS=2`. The three KNOWN runs pass every check and are left out of the
+coverage figures. The machine was routing a layout on two of its eight
+cores at the same time, and the step times were not recorded. The table gives the step times of an earlier run, which
 had 30 mutant rows and 223 test runs and took 14 min 43 s beside two layout
 runs:
 
@@ -167,7 +168,7 @@ figures of the requirements and of the design.
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 222,518 cells, of which the detector 144,281 (94,351 and its neighbour test 49,930), worst setup slack +201.6 ps before placement, from the PROCESS bank select to the near GAMMA product | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
 | Control outputs of the netlist leaving reset from X in Icarus | known and at their reset values | 2,444 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (reset check) |
-| Line and branch coverage of the RTL, with exclusions | 90% | 99.8% of lines and 99.3% of branches, 71 of 71 cover points | `make coverage` |
+| Line and branch coverage of the RTL, with exclusions | 90% | 99.7% of lines and 99.3% of branches, 71 of 71 cover points | `make coverage` |
 | Planted faults (mutants) | 30, at most two waived | 64 rows, the 30 of the first draw, 12 drawn later from the detector, DETECT state, noise credit and CFG3 lines, 8 drawn per file from the sequencer, neighbour test and power sum lines, 5 of the 6 from the tests beyond the prefix in tce_tapdet (M54 left with its line), 3 of the 6 from its noise and excess tests against the far region (M59, M61 and M62 left with their lines) and 6 from its floor tests: 60 killed, 2 proved equivalent with eqy (M23, M52), 2 survived and waived (M32, M36) | `make mutants`, `make equiv` |
 
 The latency is counted from the input TLAST handshake to the first cycle in
