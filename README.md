@@ -163,7 +163,7 @@ figures of the requirements and of the design.
 | Largest count of inverse blocks waiting for their noise result in simulation, limit 9 | at most 9 | 4 (4x4, N = 64), 1 at N = 512 | `make test` |
 | tce_xform synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 330,117 cells and 26 register-file macros, worst setup slack +1,267 ps before placement | `make synth UNIT=tce_xform` |
 | Whole block synthesis, ASAP7, 320 MHz, slow corner | no negative slack | 846,631 cells, 51 macros, worst setup slack +1,001.7 ps before placement, from the PROCESS bank select to the near GAMMA product of the detector's neighbour test | `make synth` |
-| Layout of every run of the plan, ASAP7, 320 MHz, setup at WC and hold at BC | no negative slack, no router DRC violation, every net routed | 23 of 24 runs at the current flow settings, all clean, worst setup +155.0 ps (`tce_layout_near`) and worst hold +4.6 ps (`tce_layout_sdf`), table in the Layout section. The other one routed clean only with the earlier port reference (known issues) | `make pnr UNIT=...` |
+| Layout of every run of the plan, ASAP7, 320 MHz, setup at WC and hold at BC | no negative slack, no router DRC violation, every net routed | met: all 24 runs at the current flow settings, all clean, worst setup +155.0 ps (`tce_layout_near`) and worst hold +4.6 ps (`tce_layout_sdf`), table in the Layout section | `make pnr UNIT=...` |
 | Paths between units on the whole-block netlist, slow corner, no wires | on every path one half within 625 ps (30% of the period less 10% for the wire) | met: 0 of 15,190 driver and loader pairs fail, 3,295 untimed (unused inputs and constant bits); closest `o_pkt_done` into `tce_csr`, 989.3 and 618.4 ps | `make boundary` |
 | Tone input with the detector, ASAP7, 320 MHz, slow corner | no negative slack | 222,518 cells, of which the detector 144,281 (94,351 and its neighbour test 49,930), worst setup slack +201.6 ps before placement, from the PROCESS bank select to the near GAMMA product | `make synth UNIT=tce_ingest` |
 | `basic_4x4_n64` on the whole-block gate netlist, output beats against the bit-accurate model | exact | 268 checks passed, 0 failed, on the netlist of the current RTL | `make netlist` (top-level case) |
@@ -321,14 +321,12 @@ corner, on a router DRC violation and on an unrouted net.
 
 These are the routed runs, each row as `syn/report.py` prints it after
 `make pnr UNIT=...`. Peak memory is that of the flow's largest step and wall
-time is the sum of its steps, on a machine shared with other jobs. The
-first table holds the runs routed with the current `syn/config.mk` and
-`syn/constraint.sdc` (port delays counted from the clock tree and macros
-spaced for the clock buffers since revision c8108d4). Each run laid out
-the present RTL of its modules, apart from one assertion of `tce_mem` and
-one comment added since, which synthesis does not see. The second table
-keeps the figures of the runs that routed
-clean before revision c8108d4 and have not been repeated since.
+time is the sum of its steps, on a machine shared with other jobs. Every
+run was routed with the current `syn/config.mk` and `syn/constraint.sdc`
+(port delays counted from the clock tree and macros spaced for the clock
+buffers since revision c8108d4), and each laid out the present RTL of its
+modules, apart from one assertion of `tce_mem` and one comment added since,
+which synthesis does not see.
 
 | `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -355,6 +353,7 @@ clean before revision c8108d4 and have not been repeated since.
 | `tce_layout_xform` | 15,171 | 4,040 | 32.6% | 1593.7 / 0.0 | 23.5 / 0.0 | 0 | 0 | 8.4 GB | 104 min |
 | `tce_csr` | 37,575 | 5,700 | 32.4% | 878.3 / 0.0 | 44.5 / 0.0 | 0 | 0 | 13.4 GB | 94 min |
 | `tce_out` | 19,406 | 2,691 | 33.8% | 1058.1 / 0.0 | 39.2 / 0.0 | 0 | 0 | 7.2 GB | 43 min |
+| `tce_refill_excise` | 33,075 | 4,146 | 30.6% | 1224.0 / 0.0 | 43.0 / 0.0 | 0 | 0 | 10.0 GB | 45 min |
 
 The `tce_mem` row is its second attempt, at eight threads in detailed
 routing. That step was stopped once and taken up again from global
@@ -362,19 +361,9 @@ routing, and its wall time counts the last run. The first attempt, before
 revision c8108d4, failed hold repair in clock tree synthesis (known
 issues).
 
-This run was routed before revision c8108d4, with the port delays counted
-from the clock source and 2 um macro halos. It must be run again at the
-current revision before a release.
-
-| `make pnr UNIT=...` | Cells | Area (um2) | Utilization | Setup WNS / TNS at WC (ps) | Hold WNS / TNS at BC (ps) | DRC | Unrouted nets | Peak memory | Wall time |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tce_refill_excise` | 33,075 | 4,230 | 31.2% | 1407.0 / 0.0 | 43.5 / 0.0 | 0 | 0 | 10.4 GB | 170 min |
-
-The port reference of revision c8108d4 moves the slack of every path that
-starts or ends at a port, so each figure of the second table may move when
-the run is repeated. In the first table it cost `tce_layout_sdf` 9 ps of
-hold slack at BC. The
-macro spacing of that revision changes the floorplans of `tce_layout_sdf`
+The port reference of revision c8108d4 moved the slack of every path that
+starts or ends at a port, and cost `tce_layout_sdf` 9 ps of hold slack at
+BC. The macro spacing of that revision changes the floorplans of `tce_layout_sdf`
 and `tce_xform_reorder` and no other run. The later change of
 `syn/config.mk` (the utilization of `tce_xform_reorder`) reaches that run
 alone.
@@ -382,8 +371,8 @@ alone.
 The hold repair margin of `syn/config.mk` (20 ps) came in after the first
 run of `tce_layout_sdf`, which routed with no DRC violation and +1,098.8 ps
 of setup slack but left one hold path from a delay line's write counter to
-its register-file macro at -3.8 ps at BC. Every run of the first table has
-the margin, and of the second table only `tce_out`.
+its register-file macro at -3.8 ps at BC. Every run in the table has the
+margin.
 
 What `make pnr` does not cover:
 
@@ -452,14 +441,6 @@ and a loading half of 618.4 ps.
 Each item is a missed target, a failing test kept in the suite, a feature
 or check not yet built, or a known weakness, with its reason.
 
-- Layout (`make pnr`) has routed 23 of the 24 runs of the plan at the
-  current `syn/config.mk` and `syn/constraint.sdc`, all clean. The other
-  one (`tce_refill_excise`) routed clean only
-  before the port delays came to count from
-  the clock tree and must be repeated (Layout section), because detailed
-  routing of the larger runs takes 10 to 21 GB and only two or three fit on
-  a 24 GB machine at a time. Release 1.0, which the `VERSION` register and
-  `sw/tce_regs.h` already give, waits for it.
 - `tce_mem` peaks at 21.4 GB in detailed routing (`make pnr UNIT=tce_mem`),
   so it must run alone on a 24 GB machine. Its first attempt failed hold
   repair (Design review, P1), and the register tree of the second, wider
